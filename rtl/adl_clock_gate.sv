@@ -1,0 +1,19 @@
+// simulation model of the integrated clock gate
+module adl_clock_gate (
+    input  logic clk_i,
+    input  logic en_i,
+    input  logic test_en_i,
+    output logic clk_o
+);
+
+  logic enable_latched;
+
+  always_latch begin
+    if (!clk_i) begin
+      enable_latched = en_i | test_en_i;
+    end
+  end
+
+  assign clk_o = clk_i & enable_latched;
+
+endmodule

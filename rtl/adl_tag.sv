@@ -1,0 +1,488 @@
+module adl_tag
+  import adl_pkg::*;
+#(
+    parameter adl_cfg_t Cfg = AdlBaseCfg
+) (
+    input logic clk_i,
+    input logic clk_rw_i,
+    input logic rst_ni,
+
+    // shared state
+    output adl_line_state_t [NumSets-1:0][NumWays-1:0] line_state_o,
+    output logic            [NumSets-1:0][LruBits-1:0] lru_state_o,
+
+    // load pipe
+    input  logic                     ld_tag_req_i,
+    input  logic [     SetWidth-1:0] ld_tag_set_i,
+    output logic                     ld_tag_gnt_o,
+    input  logic [LineAddrWidth-1:0] ld_tag_line_i,
+    output logic [      NumWays-1:0] ld_tag_hit_way_o,
+    input  logic                     ld_touch_valid_i,
+    input  logic [     SetWidth-1:0] ld_touch_set_i,
+    input  logic [     WayWidth-1:0] ld_touch_way_i,
+    input  logic                     ld_touch_tx_i,
+
+    // drain pipe
+    input  logic                     dr_tag_req_i,
+    input  logic [     SetWidth-1:0] dr_tag_set_i,
+    output logic                     dr_tag_gnt_o,
+    input  logic [LineAddrWidth-1:0] dr_tag_line_i,
+    output logic [      NumWays-1:0] dr_tag_hit_way_o,
+    input  logic                     dr_write_valid_i,
+    input  logic [     SetWidth-1:0] dr_write_set_i,
+    input  logic [     WayWidth-1:0] dr_write_way_i,
+    input  logic                     dr_write_tx_i,
+
+    // snoop pipe
+    input  logic                          snp_tag_req_i,
+    input  logic      [     SetWidth-1:0] snp_tag_set_i,
+    input  logic      [LineAddrWidth-1:0] snp_tag_line_i,
+    output logic      [      NumWays-1:0] snp_tag_hit_way_o,
+    input  logic                          snp_update_valid_i,
+    input  logic      [     SetWidth-1:0] snp_update_set_i,
+    input  logic      [     WayWidth-1:0] snp_update_way_i,
+    input  adl_mesi_e                     snp_update_state_i,
+    output logic                          tag_starved_o,
+
+    // fill engine
+    input  logic                                   fill_tag_rd_req_i,
+    input  logic      [SetWidth-1:0]               fill_tag_rd_set_i,
+    output logic                                   fill_tag_rd_gnt_o,
+    output logic      [ NumWays-1:0][TagWidth-1:0] fill_tag_rd_tags_o,
+    input  logic                                   fill_tag_wr_req_i,
+    input  logic      [SetWidth-1:0]               fill_tag_wr_set_i,
+    input  logic      [WayWidth-1:0]               fill_tag_wr_way_i,
+    input  logic      [TagWidth-1:0]               fill_tag_wr_tag_i,
+    input  adl_mesi_e                              fill_tag_wr_state_i,
+    input  logic                                   fill_tag_wr_r_i,
+    output logic                                   fill_tag_wr_gnt_o,
+    input  logic                                   victim_inval_valid_i,
+    input  logic      [SetWidth-1:0]               victim_inval_set_i,
+    input  logic      [WayWidth-1:0]               victim_inval_way_i,
+    input  logic                                   clean_ack_valid_i,
+    input  logic      [SetWidth-1:0]               clean_ack_set_i,
+    input  logic      [WayWidth-1:0]               clean_ack_way_i,
+
+    // transaction control
+    input logic tx_gang_clear_i,
+    input logic tx_gang_inval_i,
+
+    // macro enables of copy 0 and copy 1
+    output logic [1:0] tag_enables_o
+);
+
+  localparam int unsigned StarveCycles = 4;
+  localparam int unsigned WaitCountWidth = $clog2(StarveCycles + 1);
+
+  typedef logic [NumWays-1:0][TagWidth-1:0] tag_row_t;
+
+  if (Cfg.Sets != NumSets || Cfg.Ways != NumWays || Cfg.PaWidth != PaWidth) begin : gen_bad_cfg
+    $error("adl_tag: configuration does not match the package geometry");
+  end
+
+  // a node bit points to the half holding the pseudo-least-recently-used way
+  // (0 lower way numbers, 1 upper), and a touch points every node on the
+  // path of its way away from it
+  function automatic logic [LruBits-1:0] lru_touch(input logic [LruBits-1:0] lru,
+                                                   input logic [WayWidth-1:0] way);
+    logic [LruBits-1:0] next;
+    int unsigned node;
+    next = lru;
+    node = 0;
+    for (int level = 0; level < WayWidth; level++) begin
+      next[node] = ~way[WayWidth-1-level];
+      node = 2 * node + 1 + 32'(way[WayWidth-1-level]);
+    end
+    return next;
+  endfunction
+
+  function automatic logic [NumWays-1:0] tag_match(input tag_row_t row,
+                                                   input logic [TagWidth-1:0] tag,
+                                                   input adl_line_state_t [NumWays-1:0] states);
+    logic [NumWays-1:0] hit;
+    for (int way = 0; way < NumWays; way++) begin
+      hit[way] = (row[way] == tag) && (states[way].mesi != MesiI);
+    end
+    return hit;
+  endfunction
+
+  // copy 1 arbitration
+  logic fill_wr_gnt;
+  logic fill_rd_gnt;
+  logic dr_gnt;
+  logic ld_rd_gnt;
+
+  assign fill_wr_gnt = fill_tag_wr_req_i & ~snp_tag_req_i;
+  assign fill_rd_gnt = fill_tag_rd_req_i & ~snp_tag_req_i & ~fill_tag_wr_req_i;
+  assign dr_gnt = dr_tag_req_i & ~snp_tag_req_i & ~fill_tag_wr_req_i & ~fill_tag_rd_req_i;
+
+  assign ld_tag_gnt_o = ~fill_wr_gnt;
+  assign ld_rd_gnt = ld_tag_req_i & ~fill_wr_gnt;
+  assign dr_tag_gnt_o = dr_gnt;
+  assign fill_tag_rd_gnt_o = fill_rd_gnt;
+  assign fill_tag_wr_gnt_o = fill_wr_gnt;
+
+  // tag macros
+  logic                    copy0_req;
+  logic     [SetWidth-1:0] copy0_addr;
+  tag_row_t                copy0_rdata;
+  logic                    copy1_req;
+  logic     [SetWidth-1:0] copy1_addr;
+  tag_row_t                copy1_rdata;
+  tag_row_t                install_row;
+
+  assign copy0_req  = ld_rd_gnt | fill_wr_gnt;
+  assign copy0_addr = fill_wr_gnt ? fill_tag_wr_set_i : ld_tag_set_i;
+
+  assign copy1_req  = snp_tag_req_i | fill_wr_gnt | fill_rd_gnt | dr_gnt;
+  always_comb begin
+    if (snp_tag_req_i) begin
+      copy1_addr = snp_tag_set_i;
+    end else if (fill_tag_wr_req_i) begin
+      copy1_addr = fill_tag_wr_set_i;
+    end else if (fill_tag_rd_req_i) begin
+      copy1_addr = fill_tag_rd_set_i;
+    end else begin
+      copy1_addr = dr_tag_set_i;
+    end
+  end
+
+  always_comb begin
+    install_row = fill_tag_rd_tags_o;
+    install_row[fill_tag_wr_way_i] = fill_tag_wr_tag_i;
+  end
+
+  adl_sram_1rw #(
+      .Words(TagMacroWords),
+      .Bits (TagMacroBits)
+  ) u_copy0 (
+      .clk_i  (clk_i),
+      .req_i  (copy0_req),
+      .we_i   (fill_wr_gnt),
+      .addr_i (copy0_addr),
+      .wdata_i(install_row),
+      .rdata_o(copy0_rdata)
+  );
+
+  adl_sram_1rw #(
+      .Words(TagMacroWords),
+      .Bits (TagMacroBits)
+  ) u_copy1 (
+      .clk_i  (clk_i),
+      .req_i  (copy1_req),
+      .we_i   (fill_wr_gnt),
+      .addr_i (copy1_addr),
+      .wdata_i(install_row),
+      .rdata_o(copy1_rdata)
+  );
+
+  assign tag_enables_o = {copy1_req, copy0_req};
+
+  // reads in flight
+  logic ld_rd_q;
+  logic dr_rd_q;
+  logic snp_rd_q;
+  logic fill_rd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_rd_q   <= 1'b0;
+      dr_rd_q   <= 1'b0;
+      snp_rd_q  <= 1'b0;
+      fill_rd_q <= 1'b0;
+    end else begin
+      ld_rd_q   <= ld_rd_gnt;
+      dr_rd_q   <= dr_gnt;
+      snp_rd_q  <= snp_tag_req_i;
+      fill_rd_q <= fill_rd_gnt;
+    end
+  end
+
+  // row of the last fill read
+  tag_row_t fill_row_q;
+
+  always_ff @(posedge clk_i) begin
+    if (fill_rd_q) begin
+      fill_row_q <= copy1_rdata;
+    end
+  end
+
+  assign fill_tag_rd_tags_o = fill_rd_q ? copy1_rdata : fill_row_q;
+
+  // decoded state writes
+  logic [NumSets-1:0] touch_sets;
+  logic [NumWays-1:0] touch_ways;
+  logic [NumSets-1:0] drain_sets;
+  logic [NumWays-1:0] drain_ways;
+  logic [NumSets-1:0] snoop_sets;
+  logic [NumWays-1:0] snoop_ways;
+  logic [NumSets-1:0] victim_sets;
+  logic [NumWays-1:0] victim_ways;
+  logic [NumSets-1:0] fill_sets;
+  logic [NumWays-1:0] fill_ways;
+  logic [NumSets-1:0] clean_sets;
+  logic [NumWays-1:0] clean_ways;
+
+  assign touch_sets  = NumSets'(ld_touch_valid_i) << ld_touch_set_i;
+  assign touch_ways  = NumWays'(1) << ld_touch_way_i;
+  assign drain_sets  = NumSets'(dr_write_valid_i) << dr_write_set_i;
+  assign drain_ways  = NumWays'(1) << dr_write_way_i;
+  assign snoop_sets  = NumSets'(snp_update_valid_i) << snp_update_set_i;
+  assign snoop_ways  = NumWays'(1) << snp_update_way_i;
+  assign victim_sets = NumSets'(victim_inval_valid_i) << victim_inval_set_i;
+  assign victim_ways = NumWays'(1) << victim_inval_way_i;
+  assign fill_sets   = NumSets'(fill_wr_gnt) << fill_tag_wr_set_i;
+  assign fill_ways   = NumWays'(1) << fill_tag_wr_way_i;
+  assign clean_sets  = NumSets'(clean_ack_valid_i) << clean_ack_set_i;
+  assign clean_ways  = NumWays'(1) << clean_ack_way_i;
+
+  // Line state and pseudo-lru. The per-line loops stay rolled in the
+  // simulator, because unrolled they take most of its build time.
+  adl_mesi_e [NumSets-1:0][NumWays-1:0] mesi_q;
+  adl_mesi_e [NumSets-1:0][NumWays-1:0] mesi_d;
+  logic      [NumSets-1:0][NumWays-1:0] r_q;
+  logic      [NumSets-1:0][NumWays-1:0] r_d;
+  logic      [NumSets-1:0][NumWays-1:0] w_q;
+  logic      [NumSets-1:0][NumWays-1:0] w_d;
+  logic      [NumSets-1:0][LruBits-1:0] lru_q;
+  logic      [NumSets-1:0][LruBits-1:0] lru_d;
+
+  // Each field takes the first writer in the order gang invalidate, gang
+  // clear, snoop, victim, fill, clean ack, drain, load touch. The snoop is a
+  // ceiling over the writers below it, so a victim invalidate of the same
+  // cycle still wins. A transactional drain write in the abort cycle counts as
+  // a W line, because its data must not survive the abort.
+  always_comb begin
+    /*verilator unroll_disable*/
+    for (int set = 0; set < NumSets; set++) begin
+      /*verilator unroll_disable*/
+      for (int way = 0; way < NumWays; way++) begin
+        logic touch;
+        logic drain;
+        logic snoop;
+        logic victim;
+        logic fill;
+        logic clean;
+        touch  = touch_sets[set] & touch_ways[way];
+        drain  = drain_sets[set] & drain_ways[way];
+        snoop  = snoop_sets[set] & snoop_ways[way];
+        victim = victim_sets[set] & victim_ways[way];
+        fill   = fill_sets[set] & fill_ways[way];
+        clean  = clean_sets[set] & clean_ways[way];
+
+        if (victim) begin
+          mesi_d[set][way] = MesiI;
+        end else if (fill) begin
+          mesi_d[set][way] = fill_tag_wr_state_i;
+        end else if (clean && mesi_q[set][way] == MesiM) begin
+          mesi_d[set][way] = MesiE;
+        end else if (drain) begin
+          mesi_d[set][way] = MesiM;
+        end else begin
+          mesi_d[set][way] = mesi_q[set][way];
+        end
+        if (snoop && snp_update_state_i < mesi_d[set][way]) begin
+          mesi_d[set][way] = snp_update_state_i;
+        end
+        if (tx_gang_inval_i && (w_q[set][way] || (drain && dr_write_tx_i))) begin
+          mesi_d[set][way] = MesiI;
+        end
+
+        if (tx_gang_inval_i || tx_gang_clear_i || victim ||
+            (snoop && snp_update_state_i == MesiI)) begin
+          r_d[set][way] = 1'b0;
+          w_d[set][way] = 1'b0;
+        end else if (fill) begin
+          r_d[set][way] = fill_tag_wr_r_i;
+          w_d[set][way] = 1'b0;
+        end else begin
+          r_d[set][way] = r_q[set][way] | (touch & ld_touch_tx_i);
+          w_d[set][way] = w_q[set][way] | (drain & dr_write_tx_i);
+        end
+      end
+    end
+  end
+
+  // the install is applied last, so the new line ends up most recent
+  always_comb begin
+    /*verilator unroll_disable*/
+    for (int set = 0; set < NumSets; set++) begin
+      lru_d[set] = lru_q[set];
+      if (touch_sets[set]) begin
+        lru_d[set] = lru_touch(lru_d[set], ld_touch_way_i);
+      end
+      if (drain_sets[set]) begin
+        lru_d[set] = lru_touch(lru_d[set], dr_write_way_i);
+      end
+      if (fill_sets[set]) begin
+        lru_d[set] = lru_touch(lru_d[set], fill_tag_wr_way_i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mesi_q <= {NumSets * NumWays{MesiI}};
+      lru_q  <= '0;
+    end else begin
+      mesi_q <= mesi_d;
+      lru_q  <= lru_d;
+    end
+  end
+
+  // read and write sets on the gated clock
+  always_ff @(posedge clk_rw_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_q <= '0;
+      w_q <= '0;
+    end else begin
+      r_q <= r_d;
+      w_q <= w_d;
+    end
+  end
+
+  logic [NumSets-1:0][NumWays-1:0] invalid_with_rw;
+
+  always_comb begin
+    /*verilator unroll_disable*/
+    for (int set = 0; set < NumSets; set++) begin
+      /*verilator unroll_disable*/
+      for (int way = 0; way < NumWays; way++) begin
+        line_state_o[set][way] = '{mesi: mesi_q[set][way], r: r_q[set][way], w: w_q[set][way]};
+        invalid_with_rw[set][way] = (mesi_q[set][way] == MesiI) && (r_q[set][way] || w_q[set][way]);
+      end
+    end
+  end
+
+  assign lru_state_o = lru_q;
+
+  // hit compares
+  assign ld_tag_hit_way_o = ld_rd_q ? tag_match(
+      copy0_rdata, line_tag(ld_tag_line_i), line_state_o[line_set(ld_tag_line_i)]
+  ) : '0;
+  assign dr_tag_hit_way_o = dr_rd_q ? tag_match(
+      copy1_rdata, line_tag(dr_tag_line_i), line_state_o[line_set(dr_tag_line_i)]
+  ) : '0;
+  assign snp_tag_hit_way_o = snp_rd_q ? tag_match(
+      copy1_rdata, line_tag(snp_tag_line_i), line_state_o[line_set(snp_tag_line_i)]
+  ) : '0;
+
+  // copy 1 starvation
+  logic [WaitCountWidth-1:0] fill_wr_wait_q;
+  logic [WaitCountWidth-1:0] fill_rd_wait_q;
+  logic [WaitCountWidth-1:0] dr_wait_q;
+
+  function automatic logic [WaitCountWidth-1:0] wait_next(input logic req, input logic gnt,
+                                                          input logic [WaitCountWidth-1:0] count);
+    if (!req || gnt) begin
+      return '0;
+    end else if (count == WaitCountWidth'(StarveCycles)) begin
+      return count;
+    end else begin
+      return count + 1'b1;
+    end
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_wr_wait_q <= '0;
+      fill_rd_wait_q <= '0;
+      dr_wait_q <= '0;
+    end else begin
+      fill_wr_wait_q <= wait_next(fill_tag_wr_req_i, fill_wr_gnt, fill_wr_wait_q);
+      fill_rd_wait_q <= wait_next(fill_tag_rd_req_i, fill_rd_gnt, fill_rd_wait_q);
+      dr_wait_q <= wait_next(dr_tag_req_i, dr_gnt, dr_wait_q);
+    end
+  end
+
+  assign tag_starved_o = (fill_wr_wait_q == WaitCountWidth'(StarveCycles)) ||
+                         (fill_rd_wait_q == WaitCountWidth'(StarveCycles)) ||
+                         (dr_wait_q == WaitCountWidth'(StarveCycles));
+
+  // assertions
+  logic                fill_row_held_q;
+  logic [SetWidth-1:0] fill_row_set_q;
+  logic [SetWidth-1:0] ld_set_q;
+  logic [SetWidth-1:0] copy1_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_row_held_q <= 1'b0;
+      fill_row_set_q <= '0;
+      ld_set_q <= '0;
+      copy1_set_q <= '0;
+    end else begin
+      if (fill_rd_gnt) begin
+        fill_row_held_q <= 1'b1;
+        fill_row_set_q  <= fill_tag_rd_set_i;
+      end else if (fill_wr_gnt) begin
+        fill_row_held_q <= 1'b0;
+      end
+      ld_set_q <= ld_tag_set_i;
+      copy1_set_q <= copy1_addr;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {snp_tag_req_i, fill_wr_gnt, fill_rd_gnt, dr_gnt}
+  ))
+  else $error("copy 1 given to two users");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ld_tag_hit_way_o))
+  else $error("load compare hit in two ways");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(dr_tag_hit_way_o))
+  else $error("drain compare hit in two ways");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(snp_tag_hit_way_o))
+  else $error("snoop compare hit in two ways");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_rd_q |-> line_set(
+      ld_tag_line_i
+  ) == ld_set_q)
+  else $error("load compare line is not in the set read");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_rd_q |-> line_set(
+      dr_tag_line_i
+  ) == copy1_set_q)
+  else $error("drain compare line is not in the set read");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_rd_q |-> line_set(
+      snp_tag_line_i
+  ) == copy1_set_q)
+  else $error("snoop compare line is not in the set read");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fill_wr_gnt |-> fill_row_held_q && fill_tag_wr_set_i == fill_row_set_q)
+  else $error("fill tag write without a fill read of its set");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fill_tag_wr_req_i |-> fill_tag_wr_state_i != MesiI)
+  else $error("fill installs an invalid line");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snp_update_valid_i |->
+                   snp_update_state_i == MesiS || snp_update_state_i == MesiI)
+  else $error("snoop update to a state other than S or I");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ld_touch_valid_i |-> line_state_o[ld_touch_set_i][ld_touch_way_i].mesi != MesiI)
+  else $error("load touch of an invalid line");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dr_write_valid_i |->
+                   line_state_o[dr_write_set_i][dr_write_way_i].mesi inside {MesiE, MesiM})
+  else $error("drain write to a line that is not E or M");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(clean_ack_valid_i && dr_write_valid_i &&
+                     clean_ack_set_i == dr_write_set_i && clean_ack_way_i == dr_write_way_i))
+  else $error("clean ack and drain write meet on one line");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(tx_gang_clear_i && tx_gang_inval_i))
+  else $error("gang clear and gang invalidate together");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(|invalid_with_rw))
+  else $error("invalid line with R or W set");
+
+endmodule
