@@ -1,0 +1,1535 @@
+module tb_miss;
+  import adl_pkg::*;
+
+  localparam adl_cfg_t Cfg = AdlBaseCfg;
+  localparam int unsigned MshrNum = Cfg.MshrEntries;
+  localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries);
+  localparam int unsigned WbNum = Cfg.WriteBackEntries;
+  localparam int unsigned WbIdW = $clog2(Cfg.WriteBackEntries);
+  localparam int unsigned PoolNum = Cfg.LoadWaitEntries;
+  localparam int unsigned OverlayNum = Cfg.OverlayEntries;
+  localparam int unsigned LoadIds = 2 ** LoadIdWidth;
+  localparam int unsigned StoreSlots = Cfg.StoreBufferEntries;
+
+  typedef logic [LineAddrWidth-1:0] line_t;
+  typedef logic [LineBits-1:0] data_t;
+
+  // clock and reset
+  logic clk;
+  logic rst_n;
+  logic link_up;
+  int   cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // dut ports
+  logic                                                   req_valid;
+  adl_fab_req_t                                           req;
+  logic                                                   req_credit;
+  logic                                                   fill_valid;
+  adl_fab_fill_t                                          fill;
+  logic                                                   fill_credit;
+  logic                                                   ack_valid;
+  adl_fab_ack_t                                           ack;
+  logic                                                   ack_credit;
+  logic                                                   dat_valid;
+  adl_fab_dat_t                                           dat;
+  logic                                                   dat_wb_credit;
+  logic                                                   dat_snp_credit;
+  adl_line_state_t [           NumSets-1:0][ NumWays-1:0] line_state_drv;
+  logic            [           NumSets-1:0][ LruBits-1:0] lru_drv;
+  logic                                                   ld_miss_valid;
+  adl_load_miss_t                                         ld_miss;
+  logic                                                   ld_miss_room1;
+  logic                                                   ld_miss_room2;
+  logic                                                   dr_miss_valid;
+  adl_drain_miss_t                                        dr_miss;
+  logic                                                   dr_miss_ready;
+  logic            [           MshrIdW-1:0]               dr_miss_id;
+  logic                                                   fill_rsp_valid;
+  adl_load_rsp_t                                          fill_rsp;
+  logic                                                   fill_rsp_ready;
+  logic                                                   mshr_done_valid;
+  logic            [           MshrIdW-1:0]               mshr_done_id;
+  logic                                                   mshr_done_error;
+  logic                                                   fill_tag_rd_req;
+  logic            [          SetWidth-1:0]               fill_tag_rd_set;
+  logic                                                   fill_tag_rd_gnt;
+  logic            [           NumWays-1:0][TagWidth-1:0] held_drv;
+  logic                                                   fill_tag_wr_req;
+  logic            [          SetWidth-1:0]               fill_tag_wr_set;
+  logic            [          WayWidth-1:0]               fill_tag_wr_way;
+  logic            [          TagWidth-1:0]               fill_tag_wr_tag;
+  adl_mesi_e                                              fill_tag_wr_state;
+  logic                                                   fill_tag_wr_r;
+  logic                                                   fill_tag_wr_gnt;
+  logic                                                   victim_inval_valid;
+  logic            [          SetWidth-1:0]               victim_inval_set;
+  logic            [          WayWidth-1:0]               victim_inval_way;
+  logic                                                   clean_ack_valid;
+  logic            [          SetWidth-1:0]               clean_ack_set;
+  logic            [          WayWidth-1:0]               clean_ack_way;
+  logic                                                   fill_data_req;
+  logic                                                   fill_data_we;
+  logic            [          WayWidth-1:0]               fill_data_way;
+  logic            [DataMacroAddrWidth-1:0]               fill_data_row;
+  logic            [           RowBits-1:0]               fill_data_wdata;
+  logic                                                   fill_data_gnt;
+  logic            [           RowBits-1:0]               rdata_drv;
+  line_t                                                  snp_miss_line;
+  logic                                                   snp_wb_hit;
+  logic            [             WbIdW-1:0]               snp_wb_id;
+  logic                                                   snp_mshr_hit;
+  logic            [             WbIdW-1:0]               snp_wb_rd_id;
+  data_t                                                  snp_wb_rd_data;
+  logic                                                   snp_wb_rd_ready;
+  logic            [             WbNum-1:0]               snp_wb_hold;
+  logic                                                   snp_dat_valid;
+  adl_fab_dat_t                                           snp_dat;
+  logic                                                   snp_dat_ready;
+  logic                                                   comp_ack_valid;
+  logic            [           MshrIdW-1:0]               comp_ack_id;
+  logic                                                   comp_ack_ready;
+  logic            [          SetWidth-1:0]               victim_set;
+  logic            [           NumWays-1:0]               busy_drv;
+  logic                                                   tx_active;
+  logic                                                   tx_abort;
+  logic                                                   victim_hold;
+  logic                                                   tx_busy;
+  logic                                                   capacity_abort;
+  logic                                                   sig_insert_valid;
+  line_t                                                  sig_insert_line;
+  logic                                                   fill_error_event;
+  logic                                                   store_drop_event;
+
+  // grant and ready randomisation, decided one edge ahead
+  logic                                                   tag_rd_free;
+  logic                                                   tag_wr_free;
+  logic                                                   data_free;
+
+  assign fill_tag_rd_gnt = fill_tag_rd_req && tag_rd_free;
+  assign fill_tag_wr_gnt = fill_tag_wr_req && tag_wr_free;
+  assign fill_data_gnt   = fill_data_req && data_free;
+
+  adl_miss #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .link_up_i           (link_up),
+      .req_valid_o         (req_valid),
+      .req_o               (req),
+      .req_credit_i        (req_credit),
+      .fill_valid_i        (fill_valid),
+      .fill_i              (fill),
+      .fill_credit_o       (fill_credit),
+      .ack_valid_i         (ack_valid),
+      .ack_i               (ack),
+      .ack_credit_o        (ack_credit),
+      .dat_valid_o         (dat_valid),
+      .dat_o               (dat),
+      .dat_wb_credit_i     (dat_wb_credit),
+      .dat_snp_credit_i    (dat_snp_credit),
+      .line_state_i        (line_state_drv),
+      .lru_state_i         (lru_drv),
+      .ld_miss_valid_i     (ld_miss_valid),
+      .ld_miss_i           (ld_miss),
+      .ld_miss_room1_o     (ld_miss_room1),
+      .ld_miss_room2_o     (ld_miss_room2),
+      .dr_miss_valid_i     (dr_miss_valid),
+      .dr_miss_i           (dr_miss),
+      .dr_miss_ready_o     (dr_miss_ready),
+      .dr_miss_id_o        (dr_miss_id),
+      .fill_rsp_valid_o    (fill_rsp_valid),
+      .fill_rsp_o          (fill_rsp),
+      .fill_rsp_ready_i    (fill_rsp_ready),
+      .mshr_done_valid_o   (mshr_done_valid),
+      .mshr_done_id_o      (mshr_done_id),
+      .mshr_done_error_o   (mshr_done_error),
+      .fill_tag_rd_req_o   (fill_tag_rd_req),
+      .fill_tag_rd_set_o   (fill_tag_rd_set),
+      .fill_tag_rd_gnt_i   (fill_tag_rd_gnt),
+      .fill_tag_rd_tags_i  (held_drv),
+      .fill_tag_wr_req_o   (fill_tag_wr_req),
+      .fill_tag_wr_set_o   (fill_tag_wr_set),
+      .fill_tag_wr_way_o   (fill_tag_wr_way),
+      .fill_tag_wr_tag_o   (fill_tag_wr_tag),
+      .fill_tag_wr_state_o (fill_tag_wr_state),
+      .fill_tag_wr_r_o     (fill_tag_wr_r),
+      .fill_tag_wr_gnt_i   (fill_tag_wr_gnt),
+      .victim_inval_valid_o(victim_inval_valid),
+      .victim_inval_set_o  (victim_inval_set),
+      .victim_inval_way_o  (victim_inval_way),
+      .clean_ack_valid_o   (clean_ack_valid),
+      .clean_ack_set_o     (clean_ack_set),
+      .clean_ack_way_o     (clean_ack_way),
+      .fill_data_req_o     (fill_data_req),
+      .fill_data_we_o      (fill_data_we),
+      .fill_data_way_o     (fill_data_way),
+      .fill_data_row_o     (fill_data_row),
+      .fill_data_wdata_o   (fill_data_wdata),
+      .fill_data_gnt_i     (fill_data_gnt),
+      .fill_data_rdata_i   (rdata_drv),
+      .snp_miss_line_i     (snp_miss_line),
+      .snp_wb_hit_o        (snp_wb_hit),
+      .snp_wb_id_o         (snp_wb_id),
+      .snp_mshr_hit_o      (snp_mshr_hit),
+      .snp_wb_rd_id_i      (snp_wb_rd_id),
+      .snp_wb_rd_data_o    (snp_wb_rd_data),
+      .snp_wb_rd_ready_o   (snp_wb_rd_ready),
+      .snp_wb_hold_i       (snp_wb_hold),
+      .snp_dat_valid_i     (snp_dat_valid),
+      .snp_dat_i           (snp_dat),
+      .snp_dat_ready_o     (snp_dat_ready),
+      .comp_ack_valid_o    (comp_ack_valid),
+      .comp_ack_id_o       (comp_ack_id),
+      .comp_ack_ready_i    (comp_ack_ready),
+      .victim_set_o        (victim_set),
+      .victim_busy_ways_i  (busy_drv),
+      .tx_active_i         (tx_active),
+      .tx_abort_i          (tx_abort),
+      .victim_hold_i       (victim_hold),
+      .tx_busy_o           (tx_busy),
+      .capacity_abort_o    (capacity_abort),
+      .sig_insert_valid_o  (sig_insert_valid),
+      .sig_insert_line_o   (sig_insert_line),
+      .fill_error_event_o  (fill_error_event),
+      .store_drop_event_o  (store_drop_event)
+  );
+
+  // test knobs
+  int hn_latency;
+  int hn_latency_jitter;
+  int hn_error_pct;
+  int hn_shared_pct;
+  int hn_ack_delay;
+  int hn_credit_delay;
+  int hn_req_depth;
+  int hn_dat_wb_depth;
+  int hn_dat_snp_depth;
+  int tag_gnt_pct;
+  int data_gnt_pct;
+  int comp_ack_pct;
+  int fill_rsp_pct;
+  int busy_pct;
+  int hold_pct;
+  int snp_dat_pct;
+  int wb_read_pct;
+  bit hn_hold_acks;
+  bit hn_hold_reqs;
+  logic [NumWays-1:0] busy_force;
+
+  // failure
+  function automatic void fail(input string msg);
+    $display("[%0d] ERROR: %s", cycle, msg);
+    $fatal(1, "tb_miss failed");
+  endfunction
+
+  // golden memory and home-node memory, both start from a pattern
+  data_t golden[line_t];
+  data_t hn_mem[line_t];
+
+  function automatic data_t pattern(input line_t line);
+    data_t value;
+    for (int i = 0; i < LineBits / 32; i++) begin
+      value[i*32+:32] = (32'(line) * 32'h9e37_79b1) ^ (32'(i) * 32'h85eb_ca77) ^ 32'h5a5a_0000;
+    end
+    return value;
+  endfunction
+
+  function automatic data_t golden_get(input line_t line);
+    if (!golden.exists(line)) golden[line] = pattern(line);
+    return golden[line];
+  endfunction
+
+  function automatic data_t hn_get(input line_t line);
+    if (!hn_mem.exists(line)) hn_mem[line] = pattern(line);
+    return hn_mem[line];
+  endfunction
+
+  // tag model: tags, state and lru as the tag unit would hold them
+  adl_line_state_t                              tm_state    [NumSets] [       NumWays];
+  logic            [TagWidth-1:0]               tm_tag      [NumSets] [       NumWays];
+  logic            [ LruBits-1:0]               tm_lru      [NumSets];
+  logic            [ NumWays-1:0][TagWidth-1:0] tm_held;
+  int                                           tm_held_set;
+  bit                                           tm_touched  [NumSets] [       NumWays];
+
+  // data model
+  logic            [ RowBits-1:0]               dm          [NumWays] [DataMacroWords];
+  logic            [ RowBits-1:0]               dm_rdata;
+
+  function automatic int tm_find(input line_t line);
+    int set = int'(line_set(line));
+    for (int w = 0; w < NumWays; w++) begin
+      if ((tm_state[set][w].mesi != MesiI) && (tm_tag[set][w] == line_tag(line))) return w;
+    end
+    return -1;
+  endfunction
+
+  function automatic data_t dm_line(input int set, input int way);
+    data_t value;
+    for (int r = 0; r < RowsPerLine; r++) begin
+      value[r*RowBits+:RowBits] = dm[way][set*RowsPerLine+r];
+    end
+    return value;
+  endfunction
+
+  // reference pseudo-lru: a set bit means the upper subtree is older
+  function automatic int plru_victim(input logic [LruBits-1:0] lru);
+    int node = 0;
+    for (int level = 0; level < WayWidth; level++) begin
+      node = 2 * node + 1 + (lru[node] ? 1 : 0);
+    end
+    return node - int'(LruBits);
+  endfunction
+
+  function automatic logic [LruBits-1:0] plru_touch(input logic [LruBits-1:0] lru, input int way);
+    int node = 0;
+    int dir;
+    for (int level = WayWidth - 1; level >= 0; level--) begin
+      dir       = (way >> level) & 1;
+      lru[node] = (dir == 0);
+      node      = 2 * node + 1 + dir;
+    end
+    return lru;
+  endfunction
+
+  // preload a line while the unit is idle
+  function automatic void preload(input line_t line, input int way, input adl_mesi_e mesi,
+                                  input data_t value);
+    int set = int'(line_set(line));
+    tm_tag[set][way]        = line_tag(line);
+    tm_state[set][way].mesi = mesi;
+    tm_state[set][way].r    = 1'b0;
+    tm_state[set][way].w    = 1'b0;
+    for (int r = 0; r < RowsPerLine; r++) begin
+      dm[way][set*RowsPerLine+r] = value[r*RowBits+:RowBits];
+    end
+    golden[line] = value;
+    if (mesi != MesiM) hn_mem[line] = value;
+  endfunction
+
+  // home node
+  typedef struct {
+    logic [MshrIdW-1:0] id;
+    line_t              line;
+    bit                 unique_req;
+    int                 ready;
+  } hn_read_t;
+
+  hn_read_t hn_reads         [      $];
+  bit       hn_id_busy       [MshrNum];
+  bit       hn_id_filled     [MshrNum];
+  line_t    hn_id_line       [MshrNum];
+  int       hn_id_req_cycle  [MshrNum];
+  bit       hn_id_error      [MshrNum];
+  bit       hn_wb_req        [  WbNum];
+  bit       hn_wb_dat        [  WbNum];
+  line_t    hn_wb_line       [  WbNum];
+  data_t    hn_wb_data       [  WbNum];
+  int       hn_wb_ready      [  WbNum];
+  int       hn_req_credits_q [      $];
+  int       hn_dwb_credits_q [      $];
+  int       hn_dsnp_credits_q[      $];
+  int       hn_req_credits;
+  int       hn_dwb_credits;
+  int       hn_dsnp_credits;
+  int       hn_fill_credits;
+  int       hn_ack_credits;
+  line_t    req_log          [      $];
+  data_t    last_fill_data   [ line_t];
+  bit       last_fill_error  [ line_t];
+  bit       wb_expect        [ line_t];
+  bit       tx_mark          [ line_t];
+  int       wb_id_of         [ line_t];
+
+  // pipe model
+  typedef struct {
+    line_t                 line;
+    logic [DwSelWidth-1:0] dw;
+    logic [DwBytes-1:0]    mask;
+    logic [DwBits-1:0]     data;
+    bit                    tx;
+  } load_t;
+
+  typedef struct {
+    line_t                  line;
+    logic [RowSelWidth-1:0] row;
+    logic [RowBytes-1:0]    mask;
+    logic [RowBits-1:0]     data;
+    bit                     waiting;
+    int                     id;
+  } store_t;
+
+  load_t        load_queue        [      $];
+  store_t       store_queue       [      $];
+  store_t       store_buffer      [      $];
+  bit           ld_busy           [LoadIds];
+  load_t        ld_info           [LoadIds];
+  int           loads_out;
+  int           overlays_out;
+  bit           load_issued_last;
+  int           drain_slot;
+  bit           block_load;
+  bit           block_drain;
+
+  // snoop model
+  adl_fab_dat_t snp_beat;
+  bit           wb_reading;
+  int           wb_read_timer;
+  line_t        wb_read_line;
+  data_t        wb_read_data;
+
+  // statistics
+  int           stat_loads;
+  int           stat_hits;
+  int           stat_stores;
+  int           stat_writebacks;
+  int           stat_errors;
+  int           stat_drops;
+  int           stat_upgrades;
+  int           stat_snoop_beats;
+  int           stat_wb_reads;
+  int           stat_fills;
+  longint       busy_sum_internal;
+  longint       busy_sum_fabric;
+  int           busy_samples;
+  bit           busy_measure;
+  int           fabric_out;
+  int           fill_cycle        [MshrNum];
+  longint       gap_sum;
+  int           gap_count;
+
+  function automatic bit chance(input int pct);
+    return $urandom_range(99, 0) < pct;
+  endfunction
+
+  function automatic void reset_world();
+    for (int s = 0; s < NumSets; s++) begin
+      tm_lru[s] = '0;
+      for (int w = 0; w < NumWays; w++) begin
+        tm_state[s][w] = '{mesi: MesiI, r: 1'b0, w: 1'b0};
+        tm_tag[s][w]   = '0;
+      end
+    end
+    tm_held_set = -1;
+    hn_reads.delete();
+    for (int m = 0; m < MshrNum; m++) begin
+      hn_id_busy[m]   = 1'b0;
+      hn_id_filled[m] = 1'b0;
+    end
+    for (int k = 0; k < WbNum; k++) begin
+      hn_wb_req[k] = 1'b0;
+      hn_wb_dat[k] = 1'b0;
+    end
+    hn_req_credits_q.delete();
+    hn_dwb_credits_q.delete();
+    hn_dsnp_credits_q.delete();
+    for (int i = 0; i < hn_req_depth; i++) hn_req_credits_q.push_back(0);
+    for (int i = 0; i < hn_dat_wb_depth; i++) hn_dwb_credits_q.push_back(0);
+    for (int i = 0; i < hn_dat_snp_depth; i++) hn_dsnp_credits_q.push_back(0);
+    hn_req_credits  = 0;
+    hn_dwb_credits  = 0;
+    hn_dsnp_credits = 0;
+    hn_fill_credits = 0;
+    hn_ack_credits  = 0;
+    // the reset drops every dirty line, so the home node copy is the truth again
+    golden.delete();
+    foreach (hn_mem[l]) golden[l] = hn_mem[l];
+    last_fill_data.delete();
+    last_fill_error.delete();
+    wb_expect.delete();
+    tx_mark.delete();
+    wb_id_of.delete();
+    load_queue.delete();
+    store_queue.delete();
+    store_buffer.delete();
+    for (int i = 0; i < LoadIds; i++) ld_busy[i] = 1'b0;
+    loads_out        = 0;
+    overlays_out     = 0;
+    load_issued_last = 1'b0;
+    drain_slot       = -1;
+    block_load       = 1'b0;
+    block_drain      = 1'b0;
+    wb_reading       = 1'b0;
+    fabric_out       = 0;
+    req_log.delete();
+  endfunction
+
+  // checks on the values seen during this cycle
+  function automatic void check_cycle();
+    int used;
+    int ovl;
+    // loads presented this cycle are not yet counted by the unit
+    used = loads_out - (fill_rsp_valid ? 1 : 0) - (ld_miss_valid ? 1 : 0);
+    ovl  = overlays_out - ((fill_rsp_valid && (ld_info[fill_rsp.id].mask != '0)) ? 1 : 0) -
+           ((ld_miss_valid && (ld_miss.overlay_mask != '0)) ? 1 : 0);
+    if ((used >= int'(PoolNum)) && ld_miss_room1) fail("room1 with a full load-wait pool");
+    if ((used >= int'(PoolNum) - 1) && ld_miss_room2) fail("room2 with one pool entry left");
+    if ((ovl >= int'(OverlayNum)) && ld_miss_room1) fail("room1 with a full overlay table");
+    if (ld_miss_room2 && !ld_miss_room1) fail("room2 without room1");
+
+    if (snp_wb_hit != wb_expect.exists(snp_miss_line)) begin
+      fail($sformatf(
+           "snp_wb_hit %0b for line %h, expected %0b",
+           snp_wb_hit,
+           snp_miss_line,
+           wb_expect.exists(
+               snp_miss_line
+           )
+           ));
+    end
+    if (snp_wb_hit && wb_id_of.exists(
+            snp_miss_line
+        ) && (int'(snp_wb_id) != wb_id_of[snp_miss_line])) begin
+      fail("snp_wb_id does not name the write-back of the line");
+    end
+    for (int m = 0; m < MshrNum; m++) begin
+      if (hn_id_busy[m] && (hn_id_line[m] == snp_miss_line) && !snp_mshr_hit) begin
+        fail("snp_mshr_hit low for a line with a request in flight");
+      end
+    end
+    if (wb_reading && snp_wb_rd_ready) begin
+      if (snp_wb_rd_data != wb_read_data) fail("write-back entry read for a snoop");
+    end
+    if (victim_hold && victim_inval_valid) fail("victim invalidated while victim choice is held");
+    if (clean_ack_valid || sig_insert_valid) fail("clean acknowledge or signature insert");
+    if (fill_data_req && fill_data_we && busy_drv[fill_data_way]) fail("write to a busy way");
+    if (fill_data_req && (fill_data_row[DataMacroAddrWidth-1:RowSelWidth] != victim_set)) begin
+      fail("fill row outside victim_set");
+    end
+  endfunction
+
+  // home node receive side
+  function automatic void hn_receive();
+    int id;
+    if (tx_abort) tx_mark.delete();
+    if (req_valid) begin
+      if (hn_req_credits == 0) fail("REQ without a credit");
+      hn_req_credits--;
+      hn_req_credits_q.push_back(cycle + int'($urandom_range(hn_credit_delay, 1)));
+      case (req.op)
+        ReqRdShared, ReqRdUnique: begin
+          id = int'(req.id);
+          if (id >= int'(MshrNum)) fail("read id outside the mshrs");
+          if (hn_id_busy[id]) fail($sformatf("read id %0d reused before COMP_ACK", id));
+          if (wb_expect.exists(req.addr)) fail("read sent while a write-back of the line waits");
+          for (int m = 0; m < MshrNum; m++) begin
+            if (hn_id_busy[m] && (hn_id_line[m] == req.addr)) fail("two reads for one line");
+          end
+          if ((tm_find(
+                  req.addr
+              ) >= 0) && !((req.op == ReqRdUnique) && (tm_state[line_set(
+                  req.addr
+              )][tm_find(
+                  req.addr
+              )].mesi == MesiS))) begin
+            fail("read for a line the cache holds");
+          end
+          hn_id_busy[id]      = 1'b1;
+          hn_id_filled[id]    = 1'b0;
+          hn_id_line[id]      = req.addr;
+          hn_id_req_cycle[id] = cycle;
+          if (busy_measure) begin
+            gap_sum += longint'(cycle) - longint'(fill_cycle[id]);
+            gap_count++;
+          end
+          fabric_out++;
+          req_log.push_back(req.addr);
+          hn_reads.push_back(
+              '{id: MshrIdW'(id), line: req.addr, unique_req: req.op == ReqRdUnique,
+              ready: cycle + hn_latency + int'($urandom_range(hn_latency_jitter, 0))});
+        end
+        ReqWrBack: begin
+          id = int'(req.id);
+          if (id >= int'(WbNum)) fail("write-back id outside the buffer");
+          if (hn_wb_req[id]) fail("write-back id reused before WB_ACK");
+          if (!wb_expect.exists(req.addr)) fail("WR_BACK for a line that was not evicted dirty");
+          hn_wb_req[id]      = 1'b1;
+          hn_wb_line[id]     = req.addr;
+          wb_id_of[req.addr] = id;
+          stat_writebacks++;
+        end
+        default: fail("unexpected WR_CLEAN");
+      endcase
+    end
+
+    if (dat_valid) begin
+      if (dat.op == DatWriteBack) begin
+        id = int'(dat.id);
+        if (hn_dwb_credits == 0) fail("write-back data without a credit");
+        hn_dwb_credits--;
+        hn_dwb_credits_q.push_back(cycle + int'($urandom_range(hn_credit_delay, 1)));
+        if (!hn_wb_req[id]) fail("write-back data before its WR_BACK");
+        if (hn_wb_dat[id]) fail("second data beat for a write-back");
+        if (dat.data != golden_get(hn_wb_line[id])) fail("write-back data differs from the line");
+        hn_wb_dat[id]   = 1'b1;
+        hn_wb_data[id]  = dat.data;
+        hn_wb_ready[id] = cycle + int'($urandom_range(hn_ack_delay, 1));
+      end else begin
+        if (hn_dsnp_credits == 0) fail("snoop data without a credit");
+        hn_dsnp_credits--;
+        hn_dsnp_credits_q.push_back(cycle + int'($urandom_range(hn_credit_delay, 1)));
+        if (!snp_dat_valid || !snp_dat_ready || (dat != snp_beat)) fail("snoop beat mismatch");
+        stat_snoop_beats++;
+      end
+    end else if (snp_dat_valid && snp_dat_ready) begin
+      fail("accepted snoop beat not sent");
+    end
+
+    if (comp_ack_valid && comp_ack_ready) begin
+      id = int'(comp_ack_id);
+      if (!hn_id_filled[id]) fail("COMP_ACK without a fill");
+      hn_id_busy[id]   = 1'b0;
+      hn_id_filled[id] = 1'b0;
+    end
+
+    if (ack_valid) begin
+      id = int'(ack.id);
+      wb_expect.delete(hn_wb_line[id]);
+      wb_id_of.delete(hn_wb_line[id]);
+      hn_wb_req[id] = 1'b0;
+      hn_wb_dat[id] = 1'b0;
+    end
+
+    if (fill_credit) hn_fill_credits++;
+    if (ack_credit) hn_ack_credits++;
+    if (hn_fill_credits > int'(Cfg.FillBufferEntries)) fail("fill credits above depth");
+    if (hn_ack_credits > int'(WbNum)) fail("ack credits above depth");
+    if (!link_up && (fill_credit || ack_credit)) fail("credit before link up");
+    if (!link_up && (req_valid || dat_valid)) fail("message before link up");
+  endfunction
+
+  // pipe receive side
+  function automatic void pipe_receive();
+    load_t info;
+    data_t line_value;
+    logic [DwBits-1:0] expect_data;
+    bit had_store;
+    if (fill_rsp_valid && fill_rsp_ready) begin
+      if (!ld_busy[fill_rsp.id]) fail($sformatf("answer for idle load id %0d", fill_rsp.id));
+      info = ld_info[fill_rsp.id];
+      if (!last_fill_data.exists(info.line)) fail("answer before any fill of the line");
+      if (fill_rsp.error != last_fill_error[info.line]) fail("answer error flag");
+      if (!fill_rsp.error) begin
+        line_value  = last_fill_data[info.line];
+        expect_data = line_value[info.dw*DwBits+:DwBits];
+        for (int b = 0; b < DwBytes; b++) begin
+          if (info.mask[b]) expect_data[b*8+:8] = info.data[b*8+:8];
+        end
+        if (fill_rsp.data != expect_data) begin
+          fail($sformatf("load %0d data %h, expected %h", fill_rsp.id, fill_rsp.data, expect_data));
+        end
+      end else begin
+        stat_errors++;
+      end
+      ld_busy[fill_rsp.id] = 1'b0;
+      loads_out--;
+      if (info.mask != '0) overlays_out--;
+    end
+
+    if (dr_miss_valid) begin
+      if (dr_miss_ready) begin
+        if (mshr_done_valid && (mshr_done_id == dr_miss_id)) fail("drain joined a finishing mshr");
+        store_buffer[drain_slot].waiting = 1'b1;
+        store_buffer[drain_slot].id      = int'(dr_miss_id);
+        if (dr_miss.upgrade) stat_upgrades++;
+      end
+    end
+
+    if (mshr_done_valid) begin
+      if (mshr_done_error != hn_id_error[mshr_done_id]) fail("mshr_done error flag");
+      if (fill_error_event != mshr_done_error) fail("fill_error_event");
+      had_store = 1'b0;
+      for (int i = store_buffer.size() - 1; i >= 0; i--) begin
+        if (store_buffer[i].waiting && (store_buffer[i].id == int'(mshr_done_id))) begin
+          had_store = 1'b1;
+          if (mshr_done_error) begin
+            store_buffer.delete(i);
+            stat_drops++;
+          end else begin
+            store_buffer[i].waiting = 1'b0;
+          end
+        end
+      end
+      if (store_drop_event != (mshr_done_error && had_store)) fail("store_drop_event");
+    end else if (fill_error_event || store_drop_event) begin
+      fail("event without mshr_done");
+    end
+
+  endfunction
+
+  // tag and data models take the requests of this cycle
+  function automatic void model_update();
+    int set;
+    int way;
+    line_t victim_line;
+    for (int s = 0; s < NumSets; s++) begin
+      for (int w = 0; w < NumWays; w++) tm_touched[s][w] = 1'b0;
+    end
+    block_load  = 1'b0;
+    block_drain = 1'b0;
+
+    if (victim_inval_valid) begin
+      set = int'(victim_inval_set);
+      way = int'(victim_inval_way);
+      if (tm_state[set][way].mesi == MesiM) begin
+        victim_line = {tm_tag[set][way], victim_inval_set};
+        wb_expect[victim_line] = 1'b1;
+      end
+      if (tm_state[set][way].mesi == MesiI) fail("invalidate of an invalid way");
+      tm_state[set][way]   = '{mesi: MesiI, r: 1'b0, w: 1'b0};
+      tm_touched[set][way] = 1'b1;
+    end
+
+    if (fill_data_req && fill_data_gnt) begin
+      if (fill_data_we) begin
+        dm[fill_data_way][fill_data_row] = fill_data_wdata;
+        if (tm_state[fill_data_row[DataMacroAddrWidth-1:RowSelWidth]][fill_data_way].mesi inside
+            {MesiE, MesiM}) begin
+          fail("fill row written into a valid exclusive line");
+        end
+      end else begin
+        dm_rdata = dm[fill_data_way][fill_data_row];
+      end
+    end
+
+    if (fill_tag_rd_req && fill_tag_rd_gnt) begin
+      set = int'(fill_tag_rd_set);
+      for (int w = 0; w < NumWays; w++) tm_held[w] = tm_tag[set][w];
+      tm_held_set = set;
+      block_drain = 1'b1;
+    end
+
+    if (fill_tag_wr_req && fill_tag_wr_gnt) begin
+      set = int'(fill_tag_wr_set);
+      way = int'(fill_tag_wr_way);
+      if (tm_held_set != set) fail("tag write without a read of its set");
+      tm_held_set = -1;
+      if ((tm_state[set][way].mesi != MesiI) && (tm_tag[set][way] != fill_tag_wr_tag)) begin
+        fail("install over another valid line");
+      end
+      for (int w = 0; w < NumWays; w++) begin
+        if ((w != way) && (tm_state[set][w].mesi != MesiI) && (tm_tag[set][w] == fill_tag_wr_tag)) begin
+          fail("line installed twice in a set");
+        end
+      end
+      if (fill_tag_wr_r != tx_mark.exists({fill_tag_wr_tag, fill_tag_wr_set})) begin
+        fail("r bit of the install differs from the waiting transactional loads");
+      end
+      tx_mark.delete({fill_tag_wr_tag, fill_tag_wr_set});
+      tm_tag[set][way]     = fill_tag_wr_tag;
+      tm_state[set][way]   = '{mesi: fill_tag_wr_state, r: fill_tag_wr_r, w: 1'b0};
+      tm_lru[set]          = plru_touch(tm_lru[set], way);
+      tm_touched[set][way] = 1'b1;
+      block_load           = 1'b1;
+      block_drain          = 1'b1;
+      stat_fills++;
+    end
+  endfunction
+
+  // home node send side
+  function automatic void hn_send();
+    int pick;
+    int id;
+    data_t value;
+    fill_valid     <= 1'b0;
+    ack_valid      <= 1'b0;
+    req_credit     <= 1'b0;
+    dat_wb_credit  <= 1'b0;
+    dat_snp_credit <= 1'b0;
+
+    pick = -1;
+    if (hn_fill_credits > 0) begin
+      foreach (hn_reads[i]) begin
+        if ((pick < 0) && (hn_reads[i].ready <= cycle)) pick = i;
+      end
+    end
+    if (pick >= 0) begin
+      id    = int'(hn_reads[pick].id);
+      value = hn_get(hn_reads[pick].line);
+      if (value != golden_get(hn_reads[pick].line)) fail("home node copy is stale at fill time");
+      hn_fill_credits--;
+      hn_id_filled[id] = 1'b1;
+      hn_id_error[id]  = chance(hn_error_pct);
+      fill_cycle[id]   = cycle + 1;
+      fill_valid <= 1'b1;
+      fill.id    <= TxnIdWidth'(id);
+      fill.state <= (hn_reads[pick].unique_req || !chance(hn_shared_pct)) ? MesiE : MesiS;
+      fill.error <= hn_id_error[id];
+      fill.data  <= value;
+      last_fill_data[hn_reads[pick].line]  = value;
+      last_fill_error[hn_reads[pick].line] = hn_id_error[id];
+      fabric_out--;
+      hn_reads.delete(pick);
+    end
+
+    if ((hn_ack_credits > 0) && !hn_hold_acks) begin
+      pick = -1;
+      for (int k = 0; k < WbNum; k++) begin
+        if ((pick < 0) && hn_wb_req[k] && hn_wb_dat[k] && (hn_wb_ready[k] <= cycle)) pick = k;
+      end
+      if (pick >= 0) begin
+        hn_ack_credits--;
+        hn_mem[hn_wb_line[pick]] = hn_wb_data[pick];
+        hn_wb_ready[pick] = 32'h7fff_ffff;
+        ack_valid <= 1'b1;
+        ack.id    <= TxnIdWidth'(pick);
+      end
+    end
+
+    if (link_up) begin
+      if ((hn_req_credits_q.size() > 0) && !hn_hold_reqs && (hn_req_credits_q[0] <= cycle)) begin
+        void'(hn_req_credits_q.pop_front());
+        hn_req_credits++;
+        req_credit <= 1'b1;
+      end
+      if ((hn_dwb_credits_q.size() > 0) && (hn_dwb_credits_q[0] <= cycle)) begin
+        void'(hn_dwb_credits_q.pop_front());
+        hn_dwb_credits++;
+        dat_wb_credit <= 1'b1;
+      end
+      if ((hn_dsnp_credits_q.size() > 0) && (hn_dsnp_credits_q[0] <= cycle)) begin
+        void'(hn_dsnp_credits_q.pop_front());
+        hn_dsnp_credits++;
+        dat_snp_credit <= 1'b1;
+      end
+    end
+  endfunction
+
+  // pipe send side: loads and drains see the state of the next cycle
+  function automatic void pipe_send();
+    load_t info;
+    int    way;
+    int    id;
+    int    set;
+    int    row;
+    bit    can_load;
+    data_t value;
+    ld_miss_valid <= 1'b0;
+    dr_miss_valid <= 1'b0;
+    drain_slot = -1;
+
+    while ((store_queue.size() > 0) && (store_buffer.size() < StoreSlots)) begin
+      store_buffer.push_back(store_queue.pop_front());
+    end
+
+    can_load = !block_load && (load_issued_last ? ld_miss_room2 : ld_miss_room1);
+    load_issued_last = 1'b0;
+    if ((load_queue.size() > 0) && can_load) begin
+      info = load_queue[0];
+      way  = tm_find(info.line);
+      if (way >= 0) begin
+        void'(load_queue.pop_front());
+        value = dm_line(int'(line_set(info.line)), way);
+        if (value != golden_get(info.line)) fail($sformatf("hit data of line %h", info.line));
+        tm_lru[line_set(info.line)] = plru_touch(tm_lru[line_set(info.line)], way);
+        stat_hits++;
+      end else begin
+        id = -1;
+        for (int i = 0; i < LoadIds; i++) begin
+          if ((id < 0) && !ld_busy[i]) id = i;
+        end
+        if (id >= 0) begin
+          void'(load_queue.pop_front());
+          ld_busy[id] = 1'b1;
+          ld_info[id] = info;
+          loads_out++;
+          if (info.mask != '0) overlays_out++;
+          if (info.tx) tx_mark[info.line] = 1'b1;
+          load_issued_last = 1'b1;
+          ld_miss_valid        <= 1'b1;
+          ld_miss.id           <= LoadIdWidth'(id);
+          ld_miss.line         <= info.line;
+          ld_miss.dw           <= info.dw;
+          ld_miss.be           <= 8'hff;
+          ld_miss.tx           <= info.tx;
+          ld_miss.overlay_mask <= info.mask;
+          ld_miss.overlay_data <= info.data;
+          stat_loads++;
+        end
+      end
+    end
+
+    if (!block_drain) begin
+      foreach (store_buffer[i]) begin
+        if ((drain_slot < 0) && !store_buffer[i].waiting) drain_slot = i;
+      end
+    end
+    if (drain_slot >= 0) begin
+      set = int'(line_set(store_buffer[drain_slot].line));
+      way = tm_find(store_buffer[drain_slot].line);
+      if ((way >= 0) && tm_touched[set][way]) begin
+        drain_slot = -1;
+      end else if ((way >= 0) && (tm_state[set][way].mesi inside {MesiE, MesiM})) begin
+        row   = set * RowsPerLine + int'(store_buffer[drain_slot].row);
+        value = golden_get(store_buffer[drain_slot].line);
+        for (int b = 0; b < RowBytes; b++) begin
+          if (store_buffer[drain_slot].mask[b]) begin
+            dm[way][row][b*8+:8] = store_buffer[drain_slot].data[b*8+:8];
+            value[int'(store_buffer[drain_slot].row)*RowBits+b*8+:8] =
+                store_buffer[drain_slot].data[b*8+:8];
+          end
+        end
+        golden[store_buffer[drain_slot].line] = value;
+        tm_state[set][way].mesi = MesiM;
+        tm_lru[set] = plru_touch(tm_lru[set], way);
+        store_buffer.delete(drain_slot);
+        drain_slot = -1;
+        stat_stores++;
+      end else begin
+        dr_miss_valid   <= 1'b1;
+        dr_miss.line    <= store_buffer[drain_slot].line;
+        dr_miss.upgrade <= way >= 0;
+        dr_miss.way     <= (way >= 0) ? WayWidth'(way) : '0;
+        dr_miss.tx      <= 1'b0;
+      end
+    end
+  endfunction
+
+  // snoop side stimulus
+  function automatic void snoop_send();
+    line_t lines[$];
+    int k;
+    if (snp_dat_valid && snp_dat_ready) snp_dat_valid <= 1'b0;
+    if ((!snp_dat_valid || snp_dat_ready) && chance(snp_dat_pct)) begin
+      snp_beat.op   = DatSnoop;
+      snp_beat.id   = TxnIdWidth'($urandom_range(15, 0));
+      snp_beat.data = {16{$urandom()}};
+      snp_dat_valid <= 1'b1;
+      snp_dat       <= snp_beat;
+    end
+
+    foreach (wb_expect[l]) lines.push_back(l);
+    if ((lines.size() > 0) && chance(60)) begin
+      snp_miss_line <= lines[$urandom_range(lines.size()-1, 0)];
+    end else begin
+      snp_miss_line <= {32'($urandom()), 6'($urandom())};
+    end
+
+    if (wb_reading) begin
+      wb_read_timer--;
+      if (wb_read_timer <= 0 && snp_wb_rd_ready) begin
+        wb_reading = 1'b0;
+        snp_wb_hold <= '0;
+        stat_wb_reads++;
+      end
+    end else if (chance(wb_read_pct)) begin
+      k = -1;
+      for (int i = 0; i < WbNum; i++) begin
+        if ((k < 0) && hn_wb_req[i] && wb_expect.exists(hn_wb_line[i])) k = i;
+      end
+      if (k >= 0) begin
+        wb_reading    = 1'b1;
+        wb_read_timer = int'($urandom_range(12, 2));
+        wb_read_line  = hn_wb_line[k];
+        wb_read_data  = golden_get(hn_wb_line[k]);
+        snp_wb_rd_id <= WbIdW'(k);
+        snp_wb_hold  <= WbNum'(1) << k;
+      end
+    end
+  endfunction
+
+  function automatic void randomize_grants();
+    tag_rd_free <= chance(tag_gnt_pct);
+    tag_wr_free <= chance(tag_gnt_pct);
+    data_free <= chance(data_gnt_pct);
+    comp_ack_ready <= chance(comp_ack_pct);
+    fill_rsp_ready <= chance(fill_rsp_pct);
+    busy_drv <= busy_force | (chance(
+        busy_pct
+    ) ? (NumWays'(1) << $urandom_range(
+        NumWays - 1, 0
+    )) : '0);
+    victim_hold <= chance(hold_pct);
+  endfunction
+
+  function automatic void drive_models();
+    for (int s = 0; s < NumSets; s++) begin
+      lru_drv[s] <= tm_lru[s];
+      for (int w = 0; w < NumWays; w++) line_state_drv[s][w] <= tm_state[s][w];
+    end
+    held_drv  <= tm_held;
+    rdata_drv <= dm_rdata;
+  endfunction
+
+  function automatic void measure();
+    int internal;
+    if (!busy_measure) return;
+    internal = $countones(dut.u_mshr.valid_q);
+    busy_sum_internal += longint'(internal);
+    busy_sum_fabric += longint'(fabric_out);
+    busy_samples++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_world();
+      fill_valid     <= 1'b0;
+      ack_valid      <= 1'b0;
+      req_credit     <= 1'b0;
+      dat_wb_credit  <= 1'b0;
+      dat_snp_credit <= 1'b0;
+      ld_miss_valid  <= 1'b0;
+      dr_miss_valid  <= 1'b0;
+      snp_dat_valid  <= 1'b0;
+      snp_wb_hold    <= '0;
+      tag_rd_free    <= 1'b0;
+      tag_wr_free    <= 1'b0;
+      data_free      <= 1'b0;
+      comp_ack_ready <= 1'b0;
+      fill_rsp_ready <= 1'b0;
+      busy_drv       <= '0;
+      victim_hold    <= 1'b0;
+      drive_models();
+    end else begin
+      cycle++;
+      check_cycle();
+      measure();
+      hn_receive();
+      pipe_receive();
+      model_update();
+      hn_send();
+      pipe_send();
+      snoop_send();
+      randomize_grants();
+      drive_models();
+    end
+  end
+
+  // test helpers
+  function automatic line_t make_line(input int tag, input int set);
+    return {TagWidth'(tag), SetWidth'(set)};
+  endfunction
+
+  function automatic void push_load(input line_t line, input int dw, input logic [7:0] mask,
+                                    input bit tx = 1'b0);
+    load_t info;
+    info.line = line;
+    info.dw   = DwSelWidth'(dw);
+    info.mask = mask;
+    info.data = {$urandom(), $urandom()};
+    info.tx   = tx;
+    load_queue.push_back(info);
+  endfunction
+
+  function automatic void push_store(input line_t line, input int row);
+    store_t info;
+    info.line    = line;
+    info.row     = RowSelWidth'(row);
+    info.mask    = 16'($urandom()) | 16'h1;
+    info.data    = {$urandom(), $urandom(), $urandom(), $urandom()};
+    info.waiting = 1'b0;
+    info.id      = 0;
+    store_queue.push_back(info);
+  endfunction
+
+  function automatic bit idle();
+    bit busy;
+    busy = (load_queue.size() > 0) || (store_queue.size() > 0) || (store_buffer.size() > 0) ||
+           (loads_out > 0) || (hn_reads.size() > 0) || fill_rsp_valid || wb_reading;
+    for (int m = 0; m < MshrNum; m++) busy |= hn_id_busy[m];
+    for (int k = 0; k < WbNum; k++) busy |= hn_wb_req[k];
+    busy |= (dut.u_mshr.valid_q != '0) || (dut.u_wb.valid_q != '0);
+    return !busy;
+  endfunction
+
+  task automatic wait_idle(input int limit, input string name);
+    int start = cycle;
+    while (!idle()) begin
+      @(posedge clk);
+      if (cycle - start > limit) fail($sformatf("%s did not finish (watchdog)", name));
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic default_knobs();
+    hn_latency        = 12;
+    hn_latency_jitter = 6;
+    hn_error_pct      = 0;
+    hn_shared_pct     = 30;
+    hn_ack_delay      = 6;
+    hn_credit_delay   = 3;
+    tag_gnt_pct       = 80;
+    data_gnt_pct      = 80;
+    comp_ack_pct      = 80;
+    fill_rsp_pct      = 80;
+    busy_pct          = 5;
+    hold_pct          = 3;
+    snp_dat_pct       = 5;
+    wb_read_pct       = 20;
+    hn_hold_acks      = 1'b0;
+    hn_hold_reqs      = 1'b0;
+    busy_force        = '0;
+  endtask
+
+  task automatic do_reset(input int link_delay);
+    rst_n   = 1'b0;
+    link_up = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (link_delay) @(posedge clk);
+    #1 link_up = 1'b1;
+  endtask
+
+  // secondary misses merge into one read and every load is answered
+  task automatic test_merge();
+    int reads;
+    line_t line = make_line(100, 3);
+    $display("[%0d] test_merge", cycle);
+    reads = req_log.size();
+    for (int i = 0; i < 8; i++) push_load(line, i, (i % 3 == 0) ? 8'h0f : 8'h00);
+    for (int i = 0; i < 4; i++) push_load(line, i, 8'h00);
+    wait_idle(2000, "merge");
+    if (req_log.size() - reads != 1) fail("secondary misses were not merged");
+  endtask
+
+  // a full load-wait pool and a full overlay table stop the pipe
+  task automatic test_pool_full();
+    int start;
+    bit saw_full;
+    bit saw_overlay_full;
+    $display("[%0d] test_pool_full", cycle);
+    hn_latency        = 300;
+    hn_latency_jitter = 0;
+    saw_full          = 1'b0;
+    for (int l = 0; l < 5; l++) begin
+      for (int d = 0; d < 8; d++) push_load(make_line(200 + l, 10 + l), d, 8'h00);
+    end
+    start = cycle;
+    while (cycle - start < 200) begin
+      @(posedge clk);
+      if ((loads_out == int'(PoolNum)) && !ld_miss_room1) saw_full = 1'b1;
+    end
+    if (!saw_full) fail("load-wait pool never reported full");
+    hn_latency = 12;
+    wait_idle(3000, "pool full");
+
+    hn_latency       = 200;
+    saw_overlay_full = 1'b0;
+    for (int l = 0; l < 6; l++) push_load(make_line(210 + l, 20 + l), l, 8'h3c);
+    start = cycle;
+    while (cycle - start < 100) begin
+      @(posedge clk);
+      if ((overlays_out == int'(OverlayNum)) && !ld_miss_room1) saw_overlay_full = 1'b1;
+    end
+    if (!saw_overlay_full) fail("overlay table never reported full");
+    hn_latency = 12;
+    wait_idle(3000, "overlay full");
+  endtask
+
+  // more lines than mshrs: the rest wait in the pool and allocate in age order
+  task automatic test_mshr_full();
+    int base;
+    $display("[%0d] test_mshr_full", cycle);
+    hn_latency        = 60;
+    hn_latency_jitter = 0;
+    base              = req_log.size();
+    for (int i = 0; i < 12; i++) push_load(make_line(300 + i, 30 + i), 0, 8'h00);
+    wait_idle(3000, "mshr full");
+    if (req_log.size() - base != 12) fail("not every line was requested");
+    for (int i = 0; i < 12; i++) begin
+      if (req_log[base+i] != make_line(300 + i, 30 + i)) fail("mshrs not allocated in age order");
+    end
+    hn_latency        = 12;
+    hn_latency_jitter = 6;
+  endtask
+
+  // a full set of dirty lines: the miss evicts the pseudo-lru way and writes it back
+  task automatic test_dirty_victim();
+    int set = 40;
+    int expect_way;
+    line_t victim;
+    int wbs;
+    $display("[%0d] test_dirty_victim", cycle);
+    busy_pct = 0;
+    hold_pct = 0;
+    for (int w = 0; w < NumWays; w++) begin
+      preload(make_line(400 + w, set), w, MesiM, pattern(make_line(400 + w, set)
+              ) ^ {16{32'hdead_0000 + w}});
+    end
+    tm_lru[set] = 7'b1010011;
+    expect_way  = plru_victim(tm_lru[set]);
+    victim      = make_line(400 + expect_way, set);
+    @(posedge clk);
+    wbs = stat_writebacks;
+    push_load(make_line(500, set), 2, 8'h00);
+    wait_idle(2000, "dirty victim");
+    if (stat_writebacks != wbs + 1) fail("dirty victim was not written back");
+    if (tm_find(victim) >= 0) fail("pseudo-lru victim still present");
+    if (tm_find(make_line(500, set)) != expect_way) fail("line not installed in the victim way");
+    if (hn_mem[victim] != golden[victim]) fail("home node did not get the victim data");
+
+    // invalid ways are used first, from way set mod 8 upward
+    set = 45;
+    for (int w = 0; w < NumWays; w++) begin
+      if (w != 3 && w != 6)
+        preload(make_line(600 + w, set), w, MesiE, pattern(make_line(600 + w, set)));
+    end
+    @(posedge clk);
+    push_load(make_line(700, set), 0, 8'h00);
+    wait_idle(2000, "invalid way");
+    if (tm_find(make_line(700, set)) != 6) fail("invalid way search does not start at set mod 8");
+    busy_pct = 5;
+    hold_pct = 3;
+  endtask
+
+  // a miss to a line whose write-back is not acknowledged waits for WB_ACK
+  task automatic test_writeback_hold();
+    int set = 50;
+    line_t victim;
+    int start;
+    $display("[%0d] test_writeback_hold", cycle);
+    for (int w = 0; w < NumWays; w++) begin
+      preload(make_line(800 + w, set), w, MesiM, pattern(make_line(800 + w, set)
+              ) ^ {16{32'h0bad_0000 + w}});
+    end
+    tm_lru[set] = '0;
+    victim = make_line(800 + plru_victim('0), set);
+    @(posedge clk);
+    hn_hold_acks = 1'b1;
+    push_load(make_line(900, set), 0, 8'h00);
+    start = cycle;
+    while (!wb_expect.exists(
+        victim
+    )) begin
+      @(posedge clk);
+      if (cycle - start > 500) fail("victim never evicted");
+    end
+    push_load(victim, 1, 8'h00);
+    push_store(victim, 2);
+    repeat (150) @(posedge clk);
+    foreach (req_log[i]) begin
+      if (req_log[i] == victim) fail("read issued before WB_ACK");
+    end
+    hn_hold_acks = 1'b0;
+    wait_idle(3000, "writeback hold");
+  endtask
+
+  // a store to an s line refetches it into the way it already holds
+  task automatic test_upgrade();
+    int set = 55;
+    line_t line = make_line(1000, set);
+    int ups;
+    $display("[%0d] test_upgrade", cycle);
+    for (int w = 0; w < NumWays; w++) begin
+      preload(make_line(1000 + w, set), w, (w == 5) ? MesiS : MesiE, pattern(
+              make_line(1000 + w, set)));
+    end
+    line = make_line(1005, set);
+    @(posedge clk);
+    ups = stat_upgrades;
+    push_store(line, 1);
+    push_store(line, 3);
+    wait_idle(2000, "upgrade");
+    if (stat_upgrades == ups) fail("no upgrade was requested");
+    if (tm_find(line) != 5) fail("upgrade did not refill the recorded way");
+    if (tm_state[set][5].mesi != MesiM) fail("upgraded line not written");
+
+    // the pseudo-lru way is reserved by a slow upgrade, a faster miss must pick another
+    set = 56;
+    for (int w = 0; w < NumWays; w++) begin
+      preload(make_line(1200 + w, set), w, (w == 2) ? MesiS : MesiE, pattern(
+              make_line(1200 + w, set)));
+    end
+    tm_lru[set] = 7'b0000010;
+    if (plru_victim(tm_lru[set]) != 2) fail("test setup: pseudo-lru does not point at way 2");
+    hn_latency        = 80;
+    hn_latency_jitter = 0;
+    busy_pct          = 0;
+    @(posedge clk);
+    push_store(make_line(1202, set), 0);
+    while (!hn_id_busy[0] && !hn_id_busy[1] && !hn_id_busy[2] && !hn_id_busy[3] &&
+           !hn_id_busy[4] && !hn_id_busy[5] && !hn_id_busy[6] && !hn_id_busy[7]) begin
+      @(posedge clk);
+    end
+    hn_latency = 5;
+    push_load(make_line(1300, set), 0, 8'h00);
+    wait_idle(2000, "reserved way");
+    if (tm_find(make_line(1202, set)) != 2) fail("upgrade lost its way");
+    if (tm_find(make_line(1300, set)) == 2) fail("reserved way chosen as victim");
+    if (tm_find(make_line(1300, set)) < 0) fail("miss not installed");
+    hn_latency        = 12;
+    hn_latency_jitter = 6;
+    busy_pct          = 5;
+  endtask
+
+  // a store that joins a load miss before its request leaves turns it into RD_UNIQUE
+  task automatic test_join_unique();
+    int base;
+    int ups;
+    line_t line = make_line(1400, 57);
+    $display("[%0d] test_join_unique", cycle);
+    hn_shared_pct = 100;
+    hn_hold_reqs  = 1'b1;
+    repeat (20) @(posedge clk);
+    // use up the credits the unit holds so the next request has to wait
+    for (int i = 0; i < 6; i++) push_load(make_line(1410 + i, 50 + i), 0, 8'h00);
+    repeat (20) @(posedge clk);
+    base = 0;
+    ups  = stat_upgrades;
+    push_load(line, 4, 8'h00);
+    repeat (5) @(posedge clk);
+    push_store(line, 1);
+    repeat (20) @(posedge clk);
+    foreach (req_log[i]) begin
+      if (req_log[i] == line) fail("test setup: read left before the store joined");
+    end
+    hn_hold_reqs = 1'b0;
+    wait_idle(2000, "join unique");
+    foreach (req_log[i]) begin
+      if (req_log[i] == line) base++;
+    end
+    if (base != 1) fail("load and store to one line sent more than one read");
+    if (stat_upgrades != ups) fail("store joined before the request still needed an upgrade");
+    if (tm_state[57][tm_find(line)].mesi != MesiM) fail("joined store not written");
+    hn_shared_pct = 30;
+  endtask
+
+  // an upgrade drain in the cycle its s way is evicted must be refused
+  task automatic test_upgrade_race();
+    int set_dirty = 58;
+    int set = 59;
+    line_t shared_line = make_line(1502, set);
+    int start;
+    $display("[%0d] test_upgrade_race", cycle);
+    busy_pct          = 0;
+    hold_pct          = 0;
+    hn_latency_jitter = 0;
+    tag_gnt_pct       = 100;
+    data_gnt_pct      = 100;
+    for (int w = 0; w < NumWays; w++) begin
+      preload(make_line(1600 + w, set_dirty), w, MesiM, pattern(make_line(1600 + w, set_dirty)
+              ) ^ {16{32'h1234_0000}});
+      preload(make_line(1500 + w, set), w, (w == 2) ? MesiS : MesiE, pattern(
+              make_line(1500 + w, set)));
+    end
+    tm_lru[set_dirty] = 7'b0000101;
+    tm_lru[set]       = 7'b0000010;
+    busy_force        = NumWays'(1) << 2;
+    @(posedge clk);
+    push_load(make_line(1700, set_dirty), 0, 8'h00);
+    push_load(make_line(1701, set), 0, 8'h00);
+    start = cycle;
+    while (!(|(dut.u_fill.fb_chosen_q & ~dut.u_fill.fb_evicted_q))) begin
+      @(posedge clk);
+      if (cycle - start > 500) fail("victim for the race never chosen");
+    end
+    repeat (20) @(posedge clk);
+    busy_force = '0;
+    push_store(shared_line, 0);
+    wait_idle(2000, "upgrade race");
+    if (tm_find(make_line(1701, set)) < 0) fail("miss of the race not installed");
+    if (tm_state[set][tm_find(shared_line)].mesi != MesiM) fail("racing store not written");
+    default_knobs();
+  endtask
+
+  // an errored fill answers its loads with error, drops its stores, still acknowledges
+  task automatic test_fill_error();
+    int drops;
+    int errors;
+    line_t line = make_line(1100, 60);
+    $display("[%0d] test_fill_error", cycle);
+    hn_error_pct = 100;
+    drops = stat_drops;
+    errors = stat_errors;
+    push_store(line, 0);
+    push_load(line, 1, 8'h00);
+    push_load(line, 2, 8'hf0);
+    push_store(line, 2);
+    wait_idle(2000, "fill error");
+    hn_error_pct = 0;
+    if (stat_errors - errors != 2) fail("loads were not answered with error");
+    if (stat_drops - drops != 2) fail("stores were not dropped");
+    if (tm_find(line) >= 0) fail("errored fill installed a line");
+  endtask
+
+  // random mix over a small address space with every source of backpressure
+  task automatic test_random(input int loads, input int stores);
+    int set;
+    int tag;
+    $display("[%0d] test_random", cycle);
+    hn_error_pct    = 3;
+    hn_credit_delay = 8;
+    tag_gnt_pct     = 70;
+    data_gnt_pct    = 70;
+    comp_ack_pct    = 60;
+    fill_rsp_pct    = 60;
+    for (int i = 0; i < loads + stores; i++) begin
+      set = 8 + int'($urandom_range(3, 0));
+      tag = 2000 + int'($urandom_range(15, 0));
+      if ($urandom_range(loads + stores - 1, 0) < loads) begin
+        push_load(make_line(tag, set), int'($urandom_range(7, 0)), chance(20
+                  ) ? 8'($urandom()) : 8'h00);
+      end else begin
+        push_store(make_line(tag, set), int'($urandom_range(3, 0)));
+      end
+      if (chance(30)) @(posedge clk);
+      while (load_queue.size() > 40) @(posedge clk);
+    end
+    wait_idle(20000, "random");
+    default_knobs();
+  endtask
+
+  // transactional loads set r at install, an abort clears their mark
+  task automatic test_tx();
+    bit saw_busy;
+    int start;
+    $display("[%0d] test_tx", cycle);
+    tx_active = 1'b1;
+    saw_busy  = 1'b0;
+    push_load(make_line(4000, 12), 0, 8'h00, 1'b1);
+    push_load(make_line(4000, 12), 3, 8'h00, 1'b0);
+    push_load(make_line(4001, 13), 1, 8'h00, 1'b0);
+    start = cycle;
+    while (!idle()) begin
+      @(posedge clk);
+      saw_busy |= tx_busy;
+      if (cycle - start > 2000) fail("tx loads did not finish");
+    end
+    if (!saw_busy) fail("tx_busy never raised for a transactional waiter");
+    if (tx_busy) fail("tx_busy after the transactional load was answered");
+    if (tm_state[12][tm_find(make_line(4000, 12))].r != 1'b1) fail("r not set by the install");
+
+    hn_latency = 60;
+    push_load(make_line(4002, 14), 0, 8'h00, 1'b1);
+    push_load(make_line(4003, 15), 0, 8'h00, 1'b1);
+    start = cycle;
+    while (!tx_busy) begin
+      @(posedge clk);
+      if (cycle - start > 200) fail("tx_busy not raised");
+    end
+    repeat (20) @(posedge clk);
+    #1 tx_abort = 1'b1;
+    @(posedge clk);
+    #1 tx_abort = 1'b0;
+    tx_active = 1'b0;
+    @(posedge clk);
+    if (tx_busy) fail("tx_busy after an abort");
+    wait_idle(2000, "tx abort");
+    if (tm_state[14][tm_find(make_line(4002, 14))].r) fail("r set by a fill after the abort");
+    hn_latency = 12;
+  endtask
+
+  // reset in the middle of traffic, then traffic again from the first cycle
+  task automatic test_reset();
+    $display("[%0d] test_reset", cycle);
+    for (int i = 0; i < 30; i++) push_load(make_line(3000 + i, i), i % 8, 8'h00);
+    for (int i = 0; i < 6; i++) push_store(make_line(3100 + i, i), i % 4);
+    repeat (25) @(posedge clk);
+    do_reset(2);
+    for (int i = 0; i < 20; i++) push_load(make_line(3200 + i, i), i % 8, 8'h00);
+    for (int i = 0; i < 6; i++) push_store(make_line(3300 + i, i + 20), i % 4);
+    wait_idle(5000, "after reset");
+  endtask
+
+  // one load a cycle, each to the next line, 40-cycle home node
+  task automatic test_streaming();
+    real internal;
+    real fabric;
+    $display("[%0d] test_streaming", cycle);
+    hn_latency        = 40;
+    hn_latency_jitter = 0;
+    hn_credit_delay   = 1;
+    tag_gnt_pct       = 100;
+    data_gnt_pct      = 100;
+    comp_ack_pct      = 100;
+    fill_rsp_pct      = 100;
+    busy_pct          = 0;
+    hold_pct          = 0;
+    snp_dat_pct       = 0;
+    wb_read_pct       = 0;
+    for (int i = 0; i < 600; i++) push_load(make_line(5000 + i / NumSets, i % NumSets), 0, 8'h00);
+    repeat (100) @(posedge clk);
+    busy_sum_internal = 0;
+    busy_sum_fabric   = 0;
+    busy_samples      = 0;
+    gap_sum           = 0;
+    gap_count         = 0;
+    busy_measure      = 1'b1;
+    repeat (2000) @(posedge clk);
+    busy_measure = 1'b0;
+    internal = real'(busy_sum_internal) / real'(busy_samples);
+    fabric = real'(busy_sum_fabric) / real'(busy_samples);
+    $display("streaming: mshrs allocated %0.2f, reads in flight on the fabric %0.2f", internal,
+             fabric);
+    $display("streaming: fill to next read of the same mshr %0.2f cycles",
+             real'(gap_sum) / real'(gap_count));
+    if (load_queue.size() == 0) fail("streaming run ended before the measurement window");
+    if (internal < 7.0) fail("fewer than 7 mshrs busy on the streaming pattern");
+    wait_idle(20000, "streaming");
+    default_knobs();
+  endtask
+
+  int unsigned seed;
+
+  initial begin
+    cycle            = 0;
+    hn_req_depth     = 4;
+    hn_dat_wb_depth  = 2;
+    hn_dat_snp_depth = 2;
+    tx_active        = 1'b0;
+    tx_abort         = 1'b0;
+    snp_miss_line    = '0;
+    snp_wb_rd_id     = '0;
+    snp_wb_hold      = '0;
+    snp_dat          = '0;
+    busy_measure     = 1'b0;
+    stat_loads       = 0;
+    stat_hits        = 0;
+    stat_stores      = 0;
+    stat_writebacks  = 0;
+    stat_errors      = 0;
+    stat_drops       = 0;
+    stat_upgrades    = 0;
+    stat_snoop_beats = 0;
+    stat_wb_reads    = 0;
+    stat_fills       = 0;
+    for (int w = 0; w < NumWays; w++) begin
+      for (int r = 0; r < DataMacroWords; r++) dm[w][r] = '0;
+    end
+    for (int w = 0; w < NumWays; w++) tm_held[w] = '0;
+    dm_rdata = '0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 20240917;
+    void'($urandom(seed));
+    $display("seed %0d", seed);
+    default_knobs();
+    do_reset(3);
+    test_merge();
+    test_pool_full();
+    test_mshr_full();
+    test_dirty_victim();
+    test_writeback_hold();
+    test_upgrade();
+    test_fill_error();
+    test_join_unique();
+    test_upgrade_race();
+    test_random(600, 300);
+    test_tx();
+    test_reset();
+    hn_req_depth = 8;
+    do_reset(1);
+    test_streaming();
+    $display("loads %0d hits %0d stores %0d fills %0d write-backs %0d upgrades %0d errors %0d",
+             stat_loads, stat_hits, stat_stores, stat_fills, stat_writebacks, stat_upgrades,
+             stat_errors);
+    $display("dropped stores %0d snoop beats %0d snoop write-back reads %0d", stat_drops,
+             stat_snoop_beats, stat_wb_reads);
+    if ((stat_writebacks == 0) || (stat_upgrades == 0) || (stat_snoop_beats == 0) ||
+        (stat_wb_reads == 0)) begin
+      fail("a traffic class was never exercised");
+    end
+    $display("TEST PASSED: tb_miss");
+    $finish;
+  end
+
+  initial begin
+    #50_000_000;
+    fail("global watchdog");
+  end
+
+endmodule

@@ -1,0 +1,549 @@
+module adl_miss_fill
+  import adl_pkg::*;
+#(
+    parameter adl_cfg_t Cfg = AdlBaseCfg,
+    parameter type fab_fill_t = adl_fab_fill_t,
+    localparam int unsigned MshrNum = Cfg.MshrEntries,
+    localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries),
+    localparam int unsigned WbIdW = $clog2(Cfg.WriteBackEntries),
+    localparam int unsigned FillNum = Cfg.FillBufferEntries
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // fabric DAT in
+    input  logic      fill_valid_i,
+    input  fab_fill_t fill_i,
+    output logic      fb_free_o,
+
+    // tag state
+    input adl_line_state_t [NumSets-1:0][NumWays-1:0] line_state_i,
+    input logic            [NumSets-1:0][LruBits-1:0] lru_state_i,
+
+    // mshr state
+    input  logic [ MshrNum-1:0]                    mshr_valid_i,
+    input  logic [ MshrNum-1:0][LineAddrWidth-1:0] mshr_line_i,
+    input  logic [ MshrNum-1:0]                    mshr_req_sent_i,
+    input  logic [ MshrNum-1:0]                    mshr_unique_i,
+    input  logic [ MshrNum-1:0]                    mshr_upgrade_i,
+    input  logic [ MshrNum-1:0]                    mshr_rsv_valid_i,
+    input  logic [ MshrNum-1:0][     WayWidth-1:0] mshr_rsv_way_i,
+    input  logic [ MshrNum-1:0]                    mshr_store_i,
+    input  logic [ MshrNum-1:0]                    mshr_txld_now_i,
+    input  logic [ MshrNum-1:0]                    mshr_waiting_i,
+    output logic                                   rsv_valid_o,
+    output logic [ MshrIdW-1:0]                    rsv_id_o,
+    output logic [WayWidth-1:0]                    rsv_way_o,
+    output logic                                   install_valid_o,
+    output logic [ MshrIdW-1:0]                    install_id_o,
+    output logic                                   free_valid_o,
+    output logic [ MshrIdW-1:0]                    free_id_o,
+
+    // upgrade guard for the drain pipe
+    input  logic [LineAddrWidth-1:0] dr_line_i,
+    input  logic                     dr_upgrade_i,
+    input  logic [     WayWidth-1:0] dr_way_i,
+    output logic                     dr_block_o,
+
+    // fill buffers seen by the load-wait pool
+    output logic [FillNum-1:0]               fb_valid_o,
+    output logic [FillNum-1:0][ MshrIdW-1:0] fb_mshr_o,
+    output logic [FillNum-1:0]               fb_error_o,
+    output logic [FillNum-1:0][LineBits-1:0] fb_data_o,
+
+    // tag unit
+    output logic                                   fill_tag_rd_req_o,
+    output logic      [SetWidth-1:0]               fill_tag_rd_set_o,
+    input  logic                                   fill_tag_rd_gnt_i,
+    input  logic      [ NumWays-1:0][TagWidth-1:0] fill_tag_rd_tags_i,
+    output logic                                   fill_tag_wr_req_o,
+    output logic      [SetWidth-1:0]               fill_tag_wr_set_o,
+    output logic      [WayWidth-1:0]               fill_tag_wr_way_o,
+    output logic      [TagWidth-1:0]               fill_tag_wr_tag_o,
+    output adl_mesi_e                              fill_tag_wr_state_o,
+    output logic                                   fill_tag_wr_r_o,
+    input  logic                                   fill_tag_wr_gnt_i,
+    output logic                                   victim_inval_valid_o,
+    output logic      [SetWidth-1:0]               victim_inval_set_o,
+    output logic      [WayWidth-1:0]               victim_inval_way_o,
+
+    // data unit
+    output logic                          fill_data_req_o,
+    output logic                          fill_data_we_o,
+    output logic [          WayWidth-1:0] fill_data_way_o,
+    output logic [DataMacroAddrWidth-1:0] fill_data_row_o,
+    output logic [           RowBits-1:0] fill_data_wdata_o,
+    input  logic                          fill_data_gnt_i,
+    input  logic [           RowBits-1:0] fill_data_rdata_i,
+
+    // write-back buffer
+    input  logic                     wb_free_avail_i,
+    input  logic [        WbIdW-1:0] wb_alloc_idx_i,
+    output logic                     wb_alloc_valid_o,
+    output logic [LineAddrWidth-1:0] wb_alloc_line_o,
+    output logic                     wb_row_valid_o,
+    output logic [        WbIdW-1:0] wb_row_idx_o,
+    output logic [  RowSelWidth-1:0] wb_row_sel_o,
+    output logic [      RowBits-1:0] wb_row_data_o,
+
+    // snoop unit
+    output logic [SetWidth-1:0] victim_set_o,
+    input  logic [ NumWays-1:0] victim_busy_ways_i,
+    output logic                comp_ack_valid_o,
+    output logic [ MshrIdW-1:0] comp_ack_id_o,
+    input  logic                comp_ack_ready_i,
+
+    // pipe
+    output logic               mshr_done_valid_o,
+    output logic [MshrIdW-1:0] mshr_done_id_o,
+    output logic               mshr_done_error_o,
+
+    // transactions, signature, registers
+    input  logic                     victim_hold_i,
+    input  logic                     tx_abort_i,
+    output logic                     capacity_abort_o,
+    output logic                     sig_insert_valid_o,
+    output logic [LineAddrWidth-1:0] sig_insert_line_o,
+    output logic                     fill_error_event_o,
+    output logic                     store_drop_event_o
+);
+
+  localparam int unsigned FillIdW = (FillNum > 1) ? $clog2(FillNum) : 1;
+
+  typedef enum logic [1:0] {
+    VictimEvict = 2'd0,
+    VictimCopy  = 2'd1,
+    VictimWrite = 2'd2
+  } victim_phase_e;
+
+  function automatic logic [FillIdW-1:0] lowest_fill(input logic [FillNum-1:0] vec);
+    lowest_fill = '0;
+    for (int i = FillNum - 1; i >= 0; i--) begin
+      if (vec[i]) lowest_fill = FillIdW'(i);
+    end
+  endfunction
+
+  // oldest fill buffer of a mask: none of the others in the mask is older
+  function automatic logic [FillIdW-1:0] oldest_fill(input logic [FillNum-1:0] vec,
+                                                     input logic [FillNum-1:0][FillNum-1:0] older);
+    logic younger;
+    oldest_fill = '0;
+    for (int i = 0; i < FillNum; i++) begin
+      younger = 1'b0;
+      for (int j = 0; j < FillNum; j++) begin
+        if (vec[j] && older[j][i]) younger = 1'b1;
+      end
+      if (vec[i] && !younger) oldest_fill = FillIdW'(i);
+    end
+  endfunction
+
+  // fill buffers
+  logic          [    FillNum-1:0]               fb_valid_q;
+  logic          [    FillNum-1:0][ MshrIdW-1:0] fb_mshr_q;
+  adl_mesi_e     [    FillNum-1:0]               fb_state_q;
+  logic          [    FillNum-1:0]               fb_error_q;
+  logic          [    FillNum-1:0][LineBits-1:0] fb_data_q;
+  logic          [    FillNum-1:0][SetWidth-1:0] fb_set_q;
+  logic          [    FillNum-1:0][ FillNum-1:0] fb_older_q;
+  logic          [    FillNum-1:0]               fb_chosen_q;
+  logic          [    FillNum-1:0][WayWidth-1:0] fb_way_q;
+  logic          [    FillNum-1:0]               fb_evicted_q;
+  logic          [    FillNum-1:0]               fb_rows_done_q;
+  logic          [    FillNum-1:0]               fb_tag_read_q;
+  logic          [    FillNum-1:0]               fb_installed_q;
+  logic          [    FillNum-1:0]               fb_acked_q;
+
+  // victim engine
+  victim_phase_e                                 phase_q;
+  logic          [RowSelWidth-1:0]               row_q;
+  logic          [      WbIdW-1:0]               wb_idx_q;
+  logic                                          capture_q;
+  logic          [RowSelWidth-1:0]               capture_row_q;
+  logic                                          capacity_q;
+
+  // arrival
+  logic          [    FillIdW-1:0]               arrive_fb;
+  logic          [    MshrIdW-1:0]               arrive_mshr;
+
+  assign arrive_fb   = lowest_fill(~fb_valid_q);
+  assign arrive_mshr = fill_i.id[MshrIdW-1:0];
+
+  // victim choice, one fill buffer a cycle in arrival order
+  logic [ FillNum-1:0] choose_mask;
+  logic [ FillIdW-1:0] choose_fb;
+  logic                choose_any;
+  logic [SetWidth-1:0] choose_set;
+  logic [ NumWays-1:0] choose_reserved;
+  logic [ NumWays-1:0] choose_busy;
+  logic                choose_found;
+  logic [WayWidth-1:0] choose_way;
+  logic                choose_capacity;
+  logic                choose_do;
+
+  assign choose_mask = fb_valid_q & ~fb_error_q & ~fb_chosen_q & ~fb_rows_done_q;
+  assign choose_any  = |choose_mask;
+  assign choose_fb   = oldest_fill(choose_mask, fb_older_q);
+  assign choose_set  = fb_set_q[choose_fb];
+
+  always_comb begin
+    choose_reserved = '0;
+    for (int m = 0; m < MshrNum; m++) begin
+      if (mshr_valid_i[m] && mshr_rsv_valid_i[m] && (line_set(mshr_line_i[m]) == choose_set)) begin
+        choose_reserved[mshr_rsv_way_i[m]] = 1'b1;
+      end
+    end
+  end
+
+  assign choose_busy = (victim_set_o == choose_set) ? victim_busy_ways_i : '0;
+
+  adl_miss_victim #(
+      .Cfg(Cfg)
+  ) u_victim (
+      .start_way_i(choose_set[WayWidth-1:0]),
+      .state_i    (line_state_i[choose_set]),
+      .lru_i      (lru_state_i[choose_set]),
+      .excluded_i (choose_reserved | choose_busy),
+      .found_o    (choose_found),
+      .way_o      (choose_way),
+      .capacity_o (choose_capacity)
+  );
+
+  assign choose_do   = choose_any && choose_found && !victim_hold_i;
+  assign rsv_valid_o = choose_do;
+  assign rsv_id_o    = fb_mshr_q[choose_fb];
+  assign rsv_way_o   = choose_way;
+
+  // victim engine: evict, copy a dirty victim, write the four rows
+  logic            [      FillNum-1:0]              victim_mask;
+  logic            [      FillIdW-1:0]              victim_fb;
+  logic                                             victim_any;
+  logic                                             victim_ready;
+  logic            [     SetWidth-1:0]              victim_set;
+  logic            [     WayWidth-1:0]              victim_way;
+  logic            [      MshrIdW-1:0]              victim_mshr;
+  logic                                             victim_upgrade;
+  adl_line_state_t                                  victim_state;
+  logic                                             victim_busy;
+  logic            [      NumWays-1:0]              victim_others;
+  logic                                             evict_active;
+  logic                                             evict_rechoose;
+  logic                                             evict_valid;
+  logic                                             evict_dirty;
+  logic                                             evict_need_tag;
+  logic                                             evict_go;
+  logic                                             copy_active;
+  logic                                             write_active;
+  logic            [  RowSelWidth-1:0]              data_row;
+  logic                                             data_last;
+  logic            [  RowsPerLine-1:0][RowBits-1:0] victim_rows;
+  logic            [LineAddrWidth-1:0]              victim_line;
+
+  assign victim_mask    = fb_valid_q & ~fb_rows_done_q;
+  assign victim_any     = |victim_mask;
+  assign victim_fb      = oldest_fill(victim_mask, fb_older_q);
+  assign victim_ready   = victim_any && fb_chosen_q[victim_fb];
+  assign victim_set     = fb_set_q[victim_fb];
+  assign victim_way     = fb_way_q[victim_fb];
+  assign victim_mshr    = fb_mshr_q[victim_fb];
+  assign victim_upgrade = mshr_upgrade_i[victim_mshr];
+  assign victim_state   = line_state_i[victim_set][victim_way];
+  assign victim_set_o   = victim_any ? victim_set : choose_set;
+  assign victim_busy    = victim_busy_ways_i[victim_way];
+  assign victim_line    = {fill_tag_rd_tags_i[victim_way], victim_set};
+
+  always_comb begin
+    victim_others = '0;
+    for (int m = 0; m < MshrNum; m++) begin
+      if (mshr_valid_i[m] && mshr_rsv_valid_i[m] && (MshrIdW'(m) != victim_mshr) && (line_set(
+              mshr_line_i[m]
+          ) == victim_set)) begin
+        victim_others[mshr_rsv_way_i[m]] = 1'b1;
+      end
+    end
+  end
+
+  // the state is judged in the invalidate cycle, so a drain write that lands
+  // just before it turns the victim dirty and one in the same cycle is cancelled
+  always_comb begin
+    evict_active = victim_ready && (phase_q == VictimEvict);
+    evict_valid = victim_state.mesi != MesiI;
+    evict_rechoose = evict_active && !victim_upgrade &&
+                     (victim_others[victim_way] || victim_state.w ||
+                      (victim_state.r && !Cfg.SigEnable));
+    evict_dirty = !victim_upgrade && (victim_state.mesi == MesiM);
+    evict_need_tag = evict_dirty || (!victim_upgrade && evict_valid && victim_state.r);
+    evict_go       = evict_active && !evict_rechoose && !victim_hold_i && !victim_busy &&
+                     (!evict_need_tag || fb_tag_read_q[victim_fb]) &&
+                     (!evict_dirty || wb_free_avail_i);
+    copy_active = victim_ready && (phase_q == VictimCopy);
+    write_active = victim_ready && (phase_q == VictimWrite) && !victim_busy;
+  end
+
+  assign data_row = evict_go ? '0 : row_q;
+  assign data_last = fill_data_gnt_i && (data_row == RowSelWidth'(RowsPerLine - 1));
+
+  assign fill_data_req_o = evict_go || copy_active || write_active;
+  assign fill_data_we_o = evict_go ? !evict_dirty : write_active;
+  assign fill_data_way_o = victim_way;
+  assign fill_data_row_o = {victim_set, data_row};
+  assign victim_rows = fb_data_q[victim_fb];
+  assign fill_data_wdata_o = victim_rows[data_row];
+
+  assign victim_inval_valid_o = evict_go && !victim_upgrade && evict_valid;
+  assign victim_inval_set_o = victim_set;
+  assign victim_inval_way_o = victim_way;
+
+  assign sig_insert_valid_o = evict_go && Cfg.SigEnable && !victim_upgrade && evict_valid &&
+                              victim_state.r;
+  assign sig_insert_line_o = victim_line;
+
+  assign wb_alloc_valid_o = evict_go && evict_dirty;
+  assign wb_alloc_line_o = victim_line;
+  assign wb_row_valid_o = capture_q;
+  assign wb_row_idx_o = wb_idx_q;
+  assign wb_row_sel_o = capture_row_q;
+  assign wb_row_data_o = fill_data_rdata_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q       <= VictimEvict;
+      row_q         <= '0;
+      wb_idx_q      <= '0;
+      capture_q     <= 1'b0;
+      capture_row_q <= '0;
+      capacity_q    <= 1'b0;
+    end else begin
+      capture_q <= fill_data_req_o && !fill_data_we_o && fill_data_gnt_i;
+      capture_row_q <= data_row;
+      capacity_q <= choose_any && !choose_found && choose_capacity && !victim_hold_i && !tx_abort_i;
+      if (evict_go) begin
+        phase_q <= evict_dirty ? VictimCopy : VictimWrite;
+        row_q   <= fill_data_gnt_i ? RowSelWidth'(1) : '0;
+        if (evict_dirty) begin
+          wb_idx_q <= wb_alloc_idx_i;
+        end
+      end else if ((copy_active || write_active) && fill_data_gnt_i) begin
+        row_q <= row_q + 1'b1;
+        if (data_last) begin
+          phase_q <= copy_active ? VictimWrite : VictimEvict;
+        end
+      end
+    end
+  end
+
+  assign capacity_abort_o = capacity_q;
+
+  // tag engine: read the set, then write the tag once the rows are in
+  logic [ FillNum-1:0] tag_mask;
+  logic [ FillIdW-1:0] tag_fb;
+  logic                tag_any;
+  logic                tag_error;
+  logic [ MshrIdW-1:0] tag_mshr;
+  logic [SetWidth-1:0] tag_set;
+  logic [WayWidth-1:0] tag_way;
+  logic                install;
+
+  assign tag_mask = fb_valid_q & ~fb_installed_q;
+  assign tag_any = |tag_mask;
+  assign tag_fb = oldest_fill(tag_mask, fb_older_q);
+  assign tag_error = fb_error_q[tag_fb];
+  assign tag_mshr = fb_mshr_q[tag_fb];
+  assign tag_set = fb_set_q[tag_fb];
+  assign tag_way = fb_way_q[tag_fb];
+
+  assign fill_tag_rd_req_o = tag_any && !tag_error && !fb_tag_read_q[tag_fb];
+  assign fill_tag_rd_set_o = tag_set;
+
+  // an upgrade keeps the r bit of the s copy it overwrites
+  assign fill_tag_wr_req_o   = tag_any && !tag_error && fb_tag_read_q[tag_fb] &&
+                               fb_rows_done_q[tag_fb];
+  assign fill_tag_wr_set_o = tag_set;
+  assign fill_tag_wr_way_o = tag_way;
+  assign fill_tag_wr_tag_o = line_tag(mshr_line_i[tag_mshr]);
+  assign fill_tag_wr_state_o = fb_state_q[tag_fb];
+  assign fill_tag_wr_r_o     = !tx_abort_i &&
+                               (mshr_txld_now_i[tag_mshr] || line_state_i[tag_set][tag_way].r);
+
+  assign install = (tag_any && tag_error) || (fill_tag_wr_req_o && fill_tag_wr_gnt_i);
+  assign install_valid_o = install;
+  assign install_id_o = tag_mshr;
+
+  // completion
+  logic [FillNum-1:0] ack_mask;
+  logic [FillIdW-1:0] ack_fb;
+  logic               ack_now;
+  logic [FillNum-1:0] free_mask;
+  logic [FillIdW-1:0] free_fb;
+
+  assign ack_mask         = fb_valid_q & fb_installed_q & ~fb_acked_q;
+  assign ack_fb           = oldest_fill(ack_mask, fb_older_q);
+  assign comp_ack_valid_o = |ack_mask;
+  assign comp_ack_id_o    = fb_mshr_q[ack_fb];
+  assign ack_now          = comp_ack_valid_o && comp_ack_ready_i;
+
+  always_comb begin
+    for (int f = 0; f < FillNum; f++) begin
+      free_mask[f] = fb_valid_q[f] && fb_installed_q[f] &&
+                     (fb_acked_q[f] || (ack_now && (ack_fb == FillIdW'(f)))) &&
+                     !mshr_waiting_i[fb_mshr_q[f]];
+    end
+  end
+
+  assign free_fb            = oldest_fill(free_mask, fb_older_q);
+  assign free_valid_o       = |free_mask;
+  assign free_id_o          = fb_mshr_q[free_fb];
+  assign fb_free_o          = free_valid_o;
+
+  assign mshr_done_valid_o  = free_valid_o;
+  assign mshr_done_id_o     = free_id_o;
+  assign mshr_done_error_o  = fb_error_q[free_fb];
+  assign fill_error_event_o = free_valid_o && fb_error_q[free_fb];
+  assign store_drop_event_o = free_valid_o && fb_error_q[free_fb] && mshr_store_i[free_id_o];
+
+  // drains must not upgrade into a way chosen as a victim and not yet evicted
+  always_comb begin
+    dr_block_o = 1'b0;
+    for (int f = 0; f < FillNum; f++) begin
+      if (fb_valid_q[f] && fb_chosen_q[f] && !fb_evicted_q[f] && (fb_set_q[f] == line_set(
+              dr_line_i
+          )) && (fb_way_q[f] == dr_way_i)) begin
+        dr_block_o = dr_upgrade_i;
+      end
+    end
+  end
+
+  // fill buffer control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fb_valid_q     <= '0;
+      fb_mshr_q      <= '0;
+      fb_state_q     <= '{default: MesiI};
+      fb_error_q     <= '0;
+      fb_set_q       <= '0;
+      fb_older_q     <= '0;
+      fb_chosen_q    <= '0;
+      fb_way_q       <= '0;
+      fb_evicted_q   <= '0;
+      fb_rows_done_q <= '0;
+      fb_tag_read_q  <= '0;
+      fb_installed_q <= '0;
+      fb_acked_q     <= '0;
+    end else begin
+      if (choose_do) begin
+        fb_chosen_q[choose_fb] <= 1'b1;
+        fb_way_q[choose_fb]    <= choose_way;
+      end
+      if (evict_rechoose) begin
+        fb_chosen_q[victim_fb] <= 1'b0;
+      end
+      if (evict_go) begin
+        fb_evicted_q[victim_fb] <= 1'b1;
+      end
+      if (write_active && data_last) begin
+        fb_rows_done_q[victim_fb] <= 1'b1;
+      end
+      if (fill_tag_rd_req_o && fill_tag_rd_gnt_i) begin
+        fb_tag_read_q[tag_fb] <= 1'b1;
+      end
+      if (install) begin
+        fb_installed_q[tag_fb] <= 1'b1;
+      end
+      if (ack_now) begin
+        fb_acked_q[ack_fb] <= 1'b1;
+      end
+      if (free_valid_o) begin
+        fb_valid_q[free_fb] <= 1'b0;
+      end
+      if (fill_valid_i) begin
+        fb_valid_q[arrive_fb]     <= 1'b1;
+        fb_mshr_q[arrive_fb]      <= arrive_mshr;
+        fb_state_q[arrive_fb]     <= fill_i.state;
+        fb_error_q[arrive_fb]     <= fill_i.error;
+        fb_set_q[arrive_fb]       <= line_set(mshr_line_i[arrive_mshr]);
+        fb_chosen_q[arrive_fb]    <= mshr_upgrade_i[arrive_mshr] && !fill_i.error;
+        fb_way_q[arrive_fb]       <= mshr_rsv_way_i[arrive_mshr];
+        fb_evicted_q[arrive_fb]   <= mshr_upgrade_i[arrive_mshr];
+        fb_rows_done_q[arrive_fb] <= fill_i.error;
+        fb_tag_read_q[arrive_fb]  <= 1'b0;
+        fb_installed_q[arrive_fb] <= 1'b0;
+        fb_acked_q[arrive_fb]     <= 1'b0;
+        for (int f = 0; f < FillNum; f++) begin
+          fb_older_q[f][arrive_fb] <= fb_valid_q[f] && (FillIdW'(f) != arrive_fb);
+          fb_older_q[arrive_fb][f] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_valid_i) begin
+      fb_data_q[arrive_fb] <= fill_i.data;
+    end
+  end
+
+  assign fb_valid_o = fb_valid_q;
+  assign fb_mshr_o  = fb_mshr_q;
+  assign fb_error_o = fb_error_q;
+  assign fb_data_o  = fb_data_q;
+
+  // assertions
+  a_fill_has_buffer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fill_valid_i || !(&fb_valid_q));
+
+  a_fill_names_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !fill_valid_i ||
+    (mshr_valid_i[arrive_mshr] && mshr_req_sent_i[arrive_mshr] &&
+     (fill_i.id < TxnIdWidth'(MshrNum))));
+
+  a_fill_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !fill_valid_i || !(|(fb_valid_q & fb_mshr_match(
+      arrive_mshr
+  ))));
+
+  a_unique_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(fill_valid_i && !fill_i.error && mshr_unique_i[arrive_mshr]) || (fill_i.state == MesiE));
+
+  a_grant_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(fill_valid_i && !fill_i.error) || (fill_i.state == MesiS) || (fill_i.state == MesiE));
+
+  a_comp_ack_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !comp_ack_valid_o || (fb_installed_q[ack_fb] && !fb_acked_q[ack_fb]));
+
+  a_free_after_ack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !free_valid_o || fb_acked_q[free_fb] || (ack_now && (ack_fb == free_fb)));
+
+  a_no_write_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(fill_data_req_o && fill_data_we_o) || !victim_busy_ways_i[fill_data_way_o]);
+
+  a_tag_write_after_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !fill_tag_wr_req_o || (fb_rows_done_q[tag_fb] && fb_evicted_q[tag_fb]));
+
+  a_upgrade_way_shared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(evict_go && victim_upgrade) || (victim_state.mesi == MesiS) ||
+    (victim_state.mesi == MesiI));
+
+  a_victim_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !evict_go ||
+    (mshr_rsv_valid_i[victim_mshr] && (mshr_rsv_way_i[victim_mshr] == victim_way)));
+
+  a_engine_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(tag_any && victim_any) || !fb_older_q[victim_fb][tag_fb]);
+
+  function automatic logic [FillNum-1:0] fb_mshr_match(input logic [MshrIdW-1:0] id);
+    for (int f = 0; f < FillNum; f++) begin
+      fb_mshr_match[f] = fb_mshr_q[f] == id;
+    end
+  endfunction
+
+endmodule
