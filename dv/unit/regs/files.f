@@ -1,0 +1,3 @@
+rtl/adl_pkg.sv
+rtl/adl_regs.sv
+dv/unit/regs/tb_regs.sv

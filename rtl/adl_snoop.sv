@@ -1,0 +1,652 @@
+module adl_snoop
+  import adl_pkg::*;
+#(
+    parameter adl_cfg_t Cfg = AdlBaseCfg,
+    parameter type fab_snp_t = adl_fab_snp_t,
+    parameter type fab_rsp_t = adl_fab_rsp_t,
+    parameter type fab_dat_t = adl_fab_dat_t,
+    localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries),
+    localparam int unsigned WbIdW = $clog2(Cfg.WriteBackEntries)
+) (
+    input logic clk_i,
+    // the assertions read the reset in their disable condition
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input logic link_up_i,
+
+    // fabric snoops in
+    input  logic     snp_valid_i,
+    input  fab_snp_t snp_i,
+    output logic     snp_credit_o,
+
+    // fabric responses out
+    output logic     rsp_valid_o,
+    output fab_rsp_t rsp_o,
+    input  logic     rsp_credit_i,
+
+    // tag state and tag copy 1
+    input  adl_line_state_t [      NumSets-1:0][NumWays-1:0] line_state_i,
+    output logic                                             snp_tag_req_o,
+    output logic            [     SetWidth-1:0]              snp_tag_set_o,
+    output logic            [LineAddrWidth-1:0]              snp_tag_line_o,
+    input  logic            [      NumWays-1:0]              snp_tag_hit_way_i,
+    output logic                                             snp_update_valid_o,
+    output logic            [     SetWidth-1:0]              snp_update_set_o,
+    output logic            [     WayWidth-1:0]              snp_update_way_o,
+    output adl_mesi_e                                        snp_update_state_o,
+    input  logic                                             tag_starved_i,
+
+    // data array
+    output logic                          snp_data_req_o,
+    output logic [          WayWidth-1:0] snp_data_way_o,
+    output logic [DataMacroAddrWidth-1:0] snp_data_row_o,
+    input  logic [           RowBits-1:0] snp_data_rdata_i,
+
+    // pipe
+    input  logic                     dr_d1_valid_i,
+    input  logic [LineAddrWidth-1:0] dr_d1_line_i,
+    input  logic                     dr_d2_valid_i,
+    input  logic [LineAddrWidth-1:0] dr_d2_line_i,
+    input  logic                     ld_c1_tx_valid_i,
+    input  logic [LineAddrWidth-1:0] ld_c1_line_i,
+    input  logic                     ld_c2_tx_valid_i,
+    input  logic [LineAddrWidth-1:0] ld_c2_line_i,
+    output logic                     snp_s2_valid_o,
+    output logic [     SetWidth-1:0] snp_s2_set_o,
+    output logic [     WayWidth-1:0] snp_s2_way_o,
+
+    // miss unit
+    output logic     [       LineAddrWidth-1:0] snp_miss_line_o,
+    input  logic                                snp_wb_hit_i,
+    input  logic     [               WbIdW-1:0] snp_wb_id_i,
+    input  logic                                snp_mshr_hit_i,
+    output logic     [               WbIdW-1:0] snp_wb_rd_id_o,
+    input  logic     [            LineBits-1:0] snp_wb_rd_data_i,
+    input  logic                                snp_wb_rd_ready_i,
+    output logic     [Cfg.WriteBackEntries-1:0] snp_wb_hold_o,
+    output logic                                snp_dat_valid_o,
+    output fab_dat_t                            snp_dat_o,
+    input  logic                                snp_dat_ready_i,
+    input  logic                                comp_ack_valid_i,
+    input  logic     [             MshrIdW-1:0] comp_ack_id_i,
+    output logic                                comp_ack_ready_o,
+    input  logic     [            SetWidth-1:0] victim_set_i,
+    output logic     [             NumWays-1:0] victim_busy_ways_o,
+
+    // signature
+    output logic [LineAddrWidth-1:0] sig_probe_line_o,
+    input  logic                     sig_hit_i,
+
+    // transaction control
+    input  logic                           tx_commit_i,
+    output logic                           conflict_valid_o,
+    output adl_cause_e                     conflict_cause_o,
+    output logic       [LineAddrWidth-1:0] conflict_line_o,
+    output logic                           conflict_pending_o
+);
+
+  localparam int unsigned Entries = Cfg.SnoopQueueEntries;
+  localparam int unsigned EntryW = $clog2(Entries);
+  localparam int unsigned OwedW = $clog2(Entries + 1);
+  localparam int unsigned RspCreditW = 6;
+  localparam int unsigned RspBound = 8;
+  localparam int unsigned AgeW = $clog2(RspBound + 1);
+
+  typedef logic [Entries-1:0] entry_mask_t;
+  typedef logic [EntryW-1:0] entry_idx_t;
+
+  function automatic entry_mask_t oldest(input entry_mask_t pending,
+                                         input entry_mask_t [Entries-1:0] older);
+    entry_mask_t pick;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      pick[e] = pending[e];
+      for (int unsigned j = 0; j < Entries; j++) begin
+        if (j != e && pending[j] && older[j][e]) begin
+          pick[e] = 1'b0;
+        end
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic entry_idx_t entry_index(input entry_mask_t onehot);
+    entry_idx_t index;
+    index = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (onehot[e]) begin
+        index |= entry_idx_t'(e);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [WayWidth-1:0] way_index(input logic [NumWays-1:0] onehot);
+    logic [WayWidth-1:0] index;
+    index = '0;
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      if (onehot[w]) begin
+        index |= WayWidth'(w);
+      end
+    end
+    return index;
+  endfunction
+
+  // snoop entries, held from acceptance until the response and data are out
+  entry_mask_t                                              busy_q;
+  entry_mask_t [Entries-1:0]                                older_q;
+  logic        [Entries-1:0][SnoopIdWidth-1:0]              snoop_id_q;
+  entry_mask_t                                              rsp_pend_q;
+  entry_mask_t                                              rsp_done_q;
+  adl_mesi_e   [Entries-1:0]                                rsp_state_q;
+  entry_mask_t                                              rsp_data_q;
+  entry_mask_t                                              line_rd_q;
+  logic        [Entries-1:0][    SetWidth-1:0]              rd_set_q;
+  logic        [Entries-1:0][    WayWidth-1:0]              rd_way_q;
+  entry_mask_t                                              wb_rd_q;
+  logic        [Entries-1:0][       WbIdW-1:0]              wb_id_q;
+  entry_mask_t                                              dat_pend_q;
+  entry_mask_t                                              data_full_q;
+  logic        [Entries-1:0][ RowsPerLine-1:0][RowBits-1:0] data_buf_q;
+
+  // s0: accept into a free entry and read tag copy 1
+  entry_mask_t                                              alloc_mask;
+  entry_idx_t                                               alloc_entry;
+
+  always_comb begin
+    alloc_mask = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (!busy_q[e] && alloc_mask == '0) begin
+        alloc_mask[e] = snp_valid_i;
+      end
+    end
+  end
+
+  assign alloc_entry   = entry_index(alloc_mask);
+  assign snp_tag_req_o = snp_valid_i;
+  assign snp_tag_set_o = line_set(snp_i.addr);
+
+  // s1 registers
+  logic                            s1_valid_q;
+  entry_idx_t                      s1_entry_q;
+  logic        [LineAddrWidth-1:0] s1_line_q;
+  adl_snp_op_e                     s1_op_q;
+  logic                            s1_req_tx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q  <= 1'b0;
+      s1_entry_q  <= '0;
+      s1_line_q   <= '0;
+      s1_op_q     <= SnpShared;
+      s1_req_tx_q <= 1'b0;
+    end else begin
+      s1_valid_q <= snp_valid_i;
+      if (snp_valid_i) begin
+        s1_entry_q  <= alloc_entry;
+        s1_line_q   <= snp_i.addr;
+        s1_op_q     <= snp_i.op;
+        s1_req_tx_q <= snp_i.req_tx;
+      end
+    end
+  end
+
+  assign snp_tag_line_o   = s1_line_q;
+  assign snp_miss_line_o  = s1_line_q;
+  assign sig_probe_line_o = s1_line_q;
+
+  // s1: compare, matches and outcome
+  logic                           s1_hit;
+  logic            [WayWidth-1:0] s1_way;
+  logic            [SetWidth-1:0] s1_set;
+  adl_line_state_t                s1_state;
+  adl_mesi_e                      s1_mesi;
+  logic                           s1_inval;
+  logic                           s1_drain_match;
+  logic                           s1_load_match;
+  logic                           s1_r_hit;
+  logic                           s1_w_hit;
+  logic                           s1_sig_match;
+  logic                           s1_conflict_raw;
+  logic                           s1_conflict;
+  adl_mesi_e                      s1_new_state;
+  logic                           s1_update;
+  logic                           s1_line_data;
+  logic                           s1_wb_data;
+
+  assign s1_set = line_set(s1_line_q);
+  assign s1_hit = |snp_tag_hit_way_i;
+  assign s1_way = way_index(snp_tag_hit_way_i);
+
+  always_comb begin
+    s1_state = '0;
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      if (snp_tag_hit_way_i[w]) begin
+        s1_state |= line_state_i[s1_set][w];
+      end
+    end
+  end
+
+  // a drain whose row write is granted now leaves the line in M at this edge
+  assign s1_drain_match = dr_d2_valid_i && dr_d2_line_i == s1_line_q;
+  assign s1_mesi = s1_drain_match ? MesiM : s1_state.mesi;
+  assign s1_inval = s1_op_q == SnpInval;
+
+  // read and write sets
+  assign s1_load_match = (ld_c1_tx_valid_i && ld_c1_line_i == s1_line_q) ||
+                         (ld_c2_tx_valid_i && ld_c2_line_i == s1_line_q);
+  assign s1_r_hit = s1_hit && s1_state.r;
+  assign s1_w_hit = s1_hit && s1_state.w;
+  assign s1_sig_match = Cfg.SigEnable && sig_hit_i;
+  assign s1_conflict_raw = s1_valid_q &&
+                           (s1_w_hit || (s1_inval && (s1_r_hit || s1_load_match || s1_sig_match)));
+
+  // the first commit cycle orders the transaction ahead of this snoop
+  assign s1_conflict = s1_conflict_raw && !tx_commit_i;
+
+  always_comb begin
+    s1_new_state = MesiI;
+    s1_line_data = 1'b0;
+    s1_wb_data   = 1'b0;
+    if (s1_hit) begin
+      if (s1_w_hit && !tx_commit_i) begin
+        s1_new_state = MesiI;
+      end else begin
+        s1_new_state = s1_inval ? MesiI : MesiS;
+        s1_line_data = s1_mesi == MesiM;
+      end
+    end else begin
+      // an evicted read-set line stays a sharer, so later writes by others still snoop it
+      s1_new_state = !s1_inval && s1_sig_match && !tx_commit_i ? MesiS : MesiI;
+      s1_wb_data   = snp_wb_hit_i;
+    end
+  end
+
+  assign s1_update = s1_valid_q && s1_hit && s1_new_state < s1_mesi;
+
+  // s2 registers
+  logic                           s2_valid_q;
+  logic                           s2_update_q;
+  logic       [     SetWidth-1:0] s2_set_q;
+  logic       [     WayWidth-1:0] s2_way_q;
+  adl_mesi_e                      s2_state_q;
+  logic                           s2_conflict_q;
+  adl_cause_e                     s2_cause_q;
+  logic       [LineAddrWidth-1:0] conflict_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q      <= 1'b0;
+      s2_update_q     <= 1'b0;
+      s2_set_q        <= '0;
+      s2_way_q        <= '0;
+      s2_state_q      <= MesiI;
+      s2_conflict_q   <= 1'b0;
+      s2_cause_q      <= CauseNone;
+      conflict_line_q <= '0;
+    end else begin
+      s2_valid_q    <= s1_valid_q;
+      s2_update_q   <= s1_update;
+      s2_conflict_q <= s1_conflict;
+      if (s1_valid_q) begin
+        s2_set_q   <= s1_set;
+        s2_way_q   <= s1_way;
+        s2_state_q <= s1_new_state;
+        s2_cause_q <= s1_req_tx_q ? CauseConflict : CauseNontxConflict;
+      end
+      if (s1_conflict) begin
+        conflict_line_q <= s1_line_q;
+      end
+    end
+  end
+
+  // s2: state change and conflict
+  assign snp_update_valid_o = s2_update_q;
+  assign snp_update_set_o   = s2_set_q;
+  assign snp_update_way_o   = s2_way_q;
+  assign snp_update_state_o = s2_state_q;
+  assign snp_s2_valid_o     = s2_update_q;
+  assign snp_s2_set_o       = s2_set_q;
+  assign snp_s2_way_o       = s2_way_q;
+
+  assign conflict_valid_o   = s2_conflict_q;
+  assign conflict_cause_o   = s2_cause_q;
+  assign conflict_line_o    = conflict_line_q;
+  assign conflict_pending_o = s1_conflict_raw || s2_conflict_q;
+
+  // responses in acceptance order, snoops ahead of completion acks
+  entry_mask_t                  rsp_pick;
+  entry_idx_t                   rsp_entry;
+  logic                         rsp_credit_ok;
+  logic                         send_snoop;
+  logic                         send_ack;
+  logic        [RspCreditW-1:0] rsp_credit_q;
+  logic                         rsp_snoop_q;
+  entry_idx_t                   rsp_entry_q;
+  fab_rsp_t                     rsp_d;
+
+  assign rsp_pick         = oldest(rsp_pend_q, older_q);
+  assign rsp_entry        = entry_index(rsp_pick);
+  assign rsp_credit_ok    = rsp_credit_q != '0;
+  assign send_snoop       = rsp_credit_ok && |rsp_pend_q;
+  assign comp_ack_ready_o = rsp_credit_ok && ~|rsp_pend_q;
+  assign send_ack         = comp_ack_valid_i && comp_ack_ready_o;
+
+  always_comb begin
+    rsp_d       = '0;
+    rsp_d.state = MesiI;
+    if (send_snoop) begin
+      rsp_d.op    = RspSnoop;
+      rsp_d.id    = snoop_id_q[rsp_entry];
+      rsp_d.state = rsp_state_q[rsp_entry];
+      rsp_d.data  = rsp_data_q[rsp_entry];
+    end else begin
+      rsp_d.op = RspCompAck;
+      rsp_d.id = TxnIdWidth'(comp_ack_id_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_o  <= 1'b0;
+      rsp_o        <= '0;
+      rsp_snoop_q  <= 1'b0;
+      rsp_entry_q  <= '0;
+      rsp_credit_q <= '0;
+    end else begin
+      rsp_valid_o <= send_snoop || send_ack;
+      rsp_snoop_q <= send_snoop;
+      rsp_credit_q <= rsp_credit_q + RspCreditW'(rsp_credit_i) - RspCreditW'(send_snoop || send_ack);
+      if (send_snoop || send_ack) begin
+        rsp_o       <= rsp_d;
+        rsp_entry_q <= rsp_entry;
+      end
+    end
+  end
+
+  // line reads from the data array, one entry at a time, four rows each
+  entry_mask_t                   line_pick;
+  entry_idx_t                    line_entry;
+  logic        [RowSelWidth-1:0] rd_row_q;
+  logic                          line_last;
+  logic                          ret_valid_q;
+  entry_idx_t                    ret_entry_q;
+  logic        [RowSelWidth-1:0] ret_row_q;
+
+  assign line_pick      = oldest(line_rd_q, older_q);
+  assign line_entry     = entry_index(line_pick);
+  assign line_last      = rd_row_q == RowSelWidth'(RowsPerLine - 1);
+  assign snp_data_req_o = |line_rd_q;
+  assign snp_data_way_o = rd_way_q[line_entry];
+  assign snp_data_row_o = {rd_set_q[line_entry], rd_row_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_row_q    <= '0;
+      ret_valid_q <= 1'b0;
+      ret_entry_q <= '0;
+      ret_row_q   <= '0;
+    end else begin
+      ret_valid_q <= snp_data_req_o;
+      if (snp_data_req_o) begin
+        rd_row_q    <= rd_row_q + 1'b1;
+        ret_entry_q <= line_entry;
+        ret_row_q   <= rd_row_q;
+      end
+    end
+  end
+
+  always_comb begin
+    victim_busy_ways_o = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (line_rd_q[e] && rd_set_q[e] == victim_set_i) begin
+        victim_busy_ways_o[rd_way_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  // write-back entry reads, held until the entry has all its rows
+  entry_mask_t wb_pick;
+  entry_idx_t  wb_entry;
+  logic        wb_take;
+
+  assign wb_pick        = oldest(wb_rd_q, older_q);
+  assign wb_entry       = entry_index(wb_pick);
+  assign snp_wb_rd_id_o = wb_id_q[wb_entry];
+  assign wb_take        = |wb_rd_q && snp_wb_rd_ready_i;
+
+  // s1 holds the entry too, so a WB_ACK in that cycle cannot free it
+  always_comb begin
+    snp_wb_hold_o = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (wb_rd_q[e]) begin
+        snp_wb_hold_o[wb_id_q[e]] = 1'b1;
+      end
+    end
+    if (s1_valid_q && s1_wb_data) begin
+      snp_wb_hold_o[snp_wb_id_i] = 1'b1;
+    end
+  end
+
+  // snoop data beats to the miss unit, after their response
+  entry_mask_t dat_pick;
+  entry_idx_t  dat_entry;
+  logic        dat_fire;
+
+  assign dat_pick        = oldest(dat_pend_q, older_q);
+  assign dat_entry       = entry_index(dat_pick);
+  assign snp_dat_valid_o = |dat_pend_q && data_full_q[dat_entry] && rsp_done_q[dat_entry];
+  assign dat_fire        = snp_dat_valid_o && snp_dat_ready_i;
+
+  always_comb begin
+    snp_dat_o      = '0;
+    snp_dat_o.op   = DatSnoop;
+    snp_dat_o.id   = snoop_id_q[dat_entry];
+    snp_dat_o.data = data_buf_q[dat_entry];
+  end
+
+  // entry bookkeeping
+  entry_mask_t             rsp_on_wire;
+  entry_mask_t             release_mask;
+  logic        [OwedW-1:0] owed_q;
+  logic        [OwedW-1:0] release_count;
+
+  always_comb begin
+    release_count = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      rsp_on_wire[e] = rsp_valid_o && rsp_snoop_q && rsp_entry_q == entry_idx_t'(e);
+      release_mask[e] = busy_q[e] && (rsp_done_q[e] || rsp_on_wire[e]) &&
+                        !(dat_pend_q[e] && !(dat_fire && dat_entry == entry_idx_t'(e)));
+      release_count += OwedW'(release_mask[e]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q      <= '0;
+      older_q     <= '0;
+      snoop_id_q  <= '0;
+      rsp_pend_q  <= '0;
+      rsp_done_q  <= '0;
+      rsp_state_q <= '{default: MesiI};
+      rsp_data_q  <= '0;
+      line_rd_q   <= '0;
+      rd_set_q    <= '0;
+      rd_way_q    <= '0;
+      wb_rd_q     <= '0;
+      wb_id_q     <= '0;
+      dat_pend_q  <= '0;
+      data_full_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        // acceptance
+        if (alloc_mask[e]) begin
+          busy_q[e]      <= 1'b1;
+          snoop_id_q[e]  <= snp_i.id;
+          rsp_pend_q[e]  <= 1'b0;
+          rsp_done_q[e]  <= 1'b0;
+          line_rd_q[e]   <= 1'b0;
+          wb_rd_q[e]     <= 1'b0;
+          dat_pend_q[e]  <= 1'b0;
+          data_full_q[e] <= 1'b0;
+          for (int unsigned j = 0; j < Entries; j++) begin
+            older_q[j][e] <= busy_q[j] && !release_mask[j];
+            older_q[e][j] <= 1'b0;
+          end
+        end
+
+        // decision at the end of s1
+        if (s1_valid_q && s1_entry_q == entry_idx_t'(e)) begin
+          rsp_pend_q[e]  <= 1'b1;
+          rsp_state_q[e] <= s1_new_state;
+          rsp_data_q[e]  <= s1_line_data || s1_wb_data;
+          dat_pend_q[e]  <= s1_line_data || s1_wb_data;
+          line_rd_q[e]   <= s1_line_data;
+          rd_set_q[e]    <= s1_set;
+          rd_way_q[e]    <= s1_way;
+          wb_rd_q[e]     <= s1_wb_data;
+          wb_id_q[e]     <= snp_wb_id_i;
+        end
+
+        // response
+        if (send_snoop && rsp_pick[e]) begin
+          rsp_pend_q[e] <= 1'b0;
+        end
+        if (rsp_on_wire[e]) begin
+          rsp_done_q[e] <= 1'b1;
+        end
+
+        // data
+        if (snp_data_req_o && line_last && line_pick[e]) begin
+          line_rd_q[e] <= 1'b0;
+        end
+        if (ret_valid_q && ret_row_q == RowSelWidth'(RowsPerLine - 1) &&
+            ret_entry_q == entry_idx_t'(e)) begin
+          data_full_q[e] <= 1'b1;
+        end
+        if (wb_take && wb_pick[e]) begin
+          wb_rd_q[e]     <= 1'b0;
+          data_full_q[e] <= 1'b1;
+        end
+        if (dat_fire && dat_pick[e]) begin
+          dat_pend_q[e] <= 1'b0;
+        end
+
+        if (release_mask[e]) begin
+          busy_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // data buffer, written by row from the array or whole from a write-back entry
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (ret_valid_q && ret_entry_q == entry_idx_t'(e)) begin
+        data_buf_q[e][ret_row_q] <= snp_data_rdata_i;
+      end
+      if (wb_take && wb_pick[e]) begin
+        data_buf_q[e] <= snp_wb_rd_data_i;
+      end
+    end
+  end
+
+  // snoop credits: the full depth after link up, then one per released entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= OwedW'(Entries);
+    end else begin
+      owed_q <= owed_q + release_count - OwedW'(snp_credit_o);
+    end
+  end
+
+  assign snp_credit_o = link_up_i && !tag_starved_i && owed_q != '0;
+
+  // a drain in d1 is cancelled by s2 and an mshr match changes no outcome
+  logic unused_inputs;
+  assign unused_inputs = ^{dr_d1_valid_i, dr_d1_line_i, snp_mshr_hit_i};
+
+  // assertions
+  logic        [Entries-1:0][AgeW-1:0] rsp_age_q;
+  entry_mask_t                         rsp_starved_q;
+  logic        [    OwedW:0]           busy_count;
+
+  always_comb begin
+    busy_count = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      busy_count += (OwedW + 1)'(busy_q[e]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_age_q     <= '0;
+      rsp_starved_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (alloc_mask[e]) begin
+          rsp_age_q[e]     <= AgeW'(1);
+          rsp_starved_q[e] <= 1'b0;
+        end else if (busy_q[e] && !rsp_done_q[e]) begin
+          if (rsp_age_q[e] != AgeW'(RspBound)) begin
+            rsp_age_q[e] <= rsp_age_q[e] + 1'b1;
+          end
+          if (!rsp_credit_ok) begin
+            rsp_starved_q[e] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < Entries; e++) begin : gen_entry_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      busy_q[e] && !rsp_done_q[e] && !rsp_on_wire[e] && rsp_age_q[e] == AgeW'(RspBound)
+      |-> rsp_starved_q[e] || !rsp_credit_ok)
+    else $error("snoop response later than %0d cycles with credits available", RspBound);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rsp_pend_q[e] || line_rd_q[e] || wb_rd_q[e] || dat_pend_q[e]) |-> busy_q[e])
+    else $error("work pending on a free snoop entry");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) line_rd_q[e] |-> !wb_rd_q[e])
+    else $error("snoop data from both the line and a write-back entry");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_valid_i |-> !(&busy_q))
+  else $error("snoop received without a free entry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    OwedW'(busy_count) + owed_q <= OwedW'(Entries))
+  else $error("snoop credit count exceeds the queue depth");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(rsp_credit_q == '1 && rsp_credit_i && !(send_snoop || send_ack)))
+  else $error("response credit counter overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q |-> $onehot0(
+      snp_tag_hit_way_i
+  ))
+  else $error("snoop tag hit in more than one way");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_dat_valid_o && !snp_dat_ready_i |=> snp_dat_valid_o && $stable(
+      snp_dat_o
+  ))
+  else $error("snoop data beat changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    comp_ack_valid_i && !comp_ack_ready_o |=> comp_ack_valid_i && $stable(
+      comp_ack_id_i
+  ))
+  else $error("completion ack withdrawn before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && s1_valid_q |-> !(s2_set_q == s1_set && s2_update_q && s1_hit && s1_way == s2_way_q))
+  else $error("two snoops to one line in the pipe");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_update_valid_o |-> snp_update_state_o != MesiM && snp_update_state_o != MesiE)
+  else $error("snoop update raises a line state");
+
+endmodule
