@@ -285,9 +285,11 @@ module adl_l1
   logic [1:0]                  tag_enables;
 
   // gated clock for the read and write sets
+  // the gate is held open during reset, because a simulator that starts with
+  // reset already low sees no reset edge and would leave those flops unknown
   adl_clock_gate u_rw_gate (
     .clk_i      (clk_i),
-    .en_i       (gate_en),
+    .en_i       (gate_en | ~rst_sync_n),
     .test_en_i  (1'b0),
     .clk_o      (clk_rw)
   );
@@ -681,6 +683,9 @@ module adl_l1
       .clear_i          (tx_gang_clear | tx_abort)
     );
   end else begin : gen_no_sig
+    logic unused_sig;
+
+    assign unused_sig = ^{sig_insert_valid, sig_insert_line, sig_probe_line};
     assign sig_hit = 1'b0;
   end
 

@@ -1,0 +1,324 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+TOP := adl_l1
+BUILDS := base sig
+NPROC := $(shell nproc)
+BUILD_JOBS := $(shell n=$$(( $(NPROC) / 2 )); echo $$(( n > 0 ? n : 1 )))
+
+FLOW_HOME ?= /opt/orfs/flow
+PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
+MACRO_LIBS := $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+ICG_LIB := $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
+
+TEST_TIMEOUT ?= 600
+MODEL_TIMEOUT ?= 600
+TESTS ?=
+
+SLANG_FLAGS := -Wextra -Werror --error-limit 0 -q
+
+RTL_SOURCES := $(wildcard rtl/*.sv rtl/sim/*.sv rtl/*.f)
+TB_SOURCES := $(shell find dv/tb -type f 2>/dev/null)
+UNIT_NAMES := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
+
+# file lists: the synthesis view drops the simulation models and takes the
+# cell-based clock gate
+list_entries = $(shell sed -e 's|//.*||' rtl/adl_$(1).f)
+syn_files = $(patsubst rtl/adl_clock_gate.sv,rtl/syn/adl_clock_gate.sv,$(filter-out rtl/sim/% +%,$(call list_entries,$(1))))
+syn_defines = $(patsubst +define+%,-D %,$(filter +define+%,$(call list_entries,$(1))))
+
+# yosys-abc can hang where TERM is unset and TMPDIR is long
+ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk ADL_ROOT=$(CURDIR) ADL_BUILD=$(1) \
+  WORK_HOME=$(CURDIR)/build/$(2)/$(1) FLOW_VARIANT=$(1)
+
+.PHONY: all lint elab test test-builds model synth pnr coverage formal mutants clean
+
+all: lint elab test
+
+# lint
+
+lint:
+	@status=0; \
+	for tool in verilator slang; do \
+	  command -v $$tool > /dev/null || { echo "lint: $$tool not found on PATH"; status=1; }; \
+	done; \
+	for file in $(wildcard rtl/*.sv rtl/sim/*.sv); do \
+	  for build in $(BUILDS); do \
+	    sed -e 's|//.*||' rtl/adl_$$build.f | grep -qx "$$file" \
+	      || { echo "lint: $$file is not in rtl/adl_$$build.f"; status=1; }; \
+	  done; \
+	done; \
+	for build in $(BUILDS); do \
+	  echo "lint: verilator -Wall, $$build build"; \
+	  verilator --lint-only --quiet -Wall --top-module $(TOP) rtl/adl_lint.vlt -f rtl/adl_$$build.f \
+	    || { echo "lint: verilator failed on the $$build build"; status=1; }; \
+	  echo "lint: slang, $$build build"; \
+	  slang --top $(TOP) -f rtl/adl_$$build.f $(SLANG_FLAGS) \
+	    || { echo "lint: slang failed on the $$build build"; status=1; }; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "lint: passed"; else echo "lint: FAILED"; fi; \
+	exit $$status
+
+# elaboration checks
+
+elab:
+	@status=0; \
+	command -v yosys > /dev/null || { echo "elab: yosys not found on PATH"; exit 1; }; \
+	for lib in $(MACRO_LIBS) $(ICG_LIB); do \
+	  [ -f $$lib ] || { echo "elab: $$lib not found (FLOW_HOME=$(FLOW_HOME))"; exit 1; }; \
+	done; \
+	$(foreach build,$(BUILDS),\
+	mkdir -p build/elab/$(build); \
+	echo "elab: yosys read_slang, $(build) build"; \
+	if ADL_TOP=$(TOP) ADL_FILES="$(call syn_files,$(build))" ADL_DEFINES="$(call syn_defines,$(build))" \
+	  ADL_BLACKBOX_LIBS="$(MACRO_LIBS) $(ICG_LIB)" ADL_ELAB_DIR=build/elab/$(build) \
+	  yosys -q -l build/elab/$(build)/elab.log -c syn/elab.tcl > /dev/null 2>&1; then \
+	  echo "elab: $(build) build clean"; \
+	else \
+	  grep -E -i -A12 '^(error|warning)|ADL elab' build/elab/$(build)/elab.log | head -80 || true; \
+	  echo "elab: $(build) build FAILED (log: build/elab/$(build)/elab.log)"; status=1; \
+	fi;) \
+	exit $$status
+
+# test binaries
+
+TB_BUILD_LIST := $(shell awk '$$1 !~ /^\#/ && NF >= 3 { print $$3 }' dv/tests/tests.list 2>/dev/null \
+  | sed -e 's/^both$$/base sig/' | tr ' ' '\n' | sort -u)
+ifneq ($(TESTS),)
+TB_BUILD_LIST := $(shell awk 'BEGIN { split("$(TESTS)", names, " "); for (i in names) wanted[names[i]] = 1 } \
+  $$1 !~ /^\#/ && NF >= 3 && ($$1 in wanted) { print $$3 }' dv/tests/tests.list 2>/dev/null \
+  | sed -e 's/^both$$/base sig/' | tr ' ' '\n' | sort -u)
+UNIT_NAMES := $(filter $(patsubst tb_%,%,$(TESTS)),$(UNIT_NAMES))
+endif
+TB_BINARIES := $(foreach build,$(filter $(BUILDS),$(TB_BUILD_LIST)),build/tb/$(build)/Vtb_top)
+
+build/tb/%/Vtb_top: $(RTL_SOURCES) $(TB_SOURCES)
+	@mkdir -p build/tb/$*
+	@echo "build: tb_top, $* build"
+	@verilator --binary --timing --assert -j 0 --top-module tb_top -f rtl/adl_$*.f -f dv/tb/tb.f \
+	  -GSigBuild=$(if $(filter sig,$*),1,0) -Mdir build/tb/$* > build/tb/$*.log 2>&1 \
+	  || { rm -f $@; tail -40 build/tb/$*.log; echo "build: tb_top $* build FAILED (log: build/tb/$*.log)"; exit 1; }
+
+.SECONDEXPANSION:
+build/unit/%/stamp: $(RTL_SOURCES) $$(wildcard dv/unit/$$*/*)
+	@mkdir -p build/unit/$*
+	@echo "build: tb_$*"
+	@rm -f $@
+	@extra=dv/unit/$*/tb_$*.sv; \
+	sed -e 's|//.*||' dv/unit/$*/files.f | grep -qx "$$extra" && extra=; \
+	verilator --binary --timing --assert -j 0 --top-module tb_$* -f dv/unit/$*/files.f \
+	  $$extra -Mdir build/unit/$* > build/unit/$*.log 2>&1 \
+	  || { rm -f build/unit/$*/Vtb_$*; tail -40 build/unit/$*.log; \
+	       echo "build: tb_$* FAILED (log: build/unit/$*.log)"; exit 1; }
+	@touch $@
+
+test-builds: $(TB_BINARIES) $(foreach name,$(UNIT_NAMES),build/unit/$(name)/stamp)
+
+# tests
+
+define test_job
+IFS=$$'\t' read -r id name known binary args <<< "$$1"
+log=build/test/log/$$id.log
+start=$$(date +%s)
+if [ ! -x "$$binary" ]; then
+  echo "$$binary was not built" > $$log
+  rc=127
+else
+  rc=0
+  timeout $(TEST_TIMEOUT) stdbuf -oL -eL $$binary $$args > $$log 2>&1 || rc=$$?
+fi
+seconds=$$(( $$(date +%s) - start ))
+if [ $$rc -eq 0 ] && grep -Eq "^[[:space:]]*TEST PASSED: $$name[[:space:]]*$$" $$log; then
+  result=pass
+elif [ $$known = 1 ]; then
+  result=known
+else
+  result=fail
+fi
+[ $$rc -eq 124 ] && note=" wall-clock time-out" || note=""
+echo "$$result $$id $$rc $$seconds" > build/test/log/$$id.result
+printf '%-5s %s (%ss, exit %s%s)\n' $$result $$id $$seconds $$rc "$$note"
+endef
+export test_job
+
+test:
+	@rm -rf build/test
+	@mkdir -p build/test/log
+	@for tool in verilator timeout stdbuf xargs; do \
+	  command -v $$tool > /dev/null || { echo "test: $$tool not found on PATH"; exit 1; }; \
+	done
+	@if [ ! -f dv/tests/tests.list ]; then echo "test: dv/tests/tests.list is missing" > build/test/errors; fi
+	@if [ ! -f dv/tb/tb.f ]; then echo "test: dv/tb/tb.f is missing" >> build/test/errors; fi
+	@$(MAKE) --no-print-directory -k -j$(BUILD_JOBS) test-builds || true
+	@for name in $(UNIT_NAMES); do \
+	  printf 'unit.%s\ttb_%s\t0\tbuild/unit/%s/Vtb_%s\t+verilator+rand+reset+2\n' $$name $$name $$name $$name; \
+	done > build/test/jobs
+	@if [ -f dv/tests/tests.list ]; then \
+	  awk -v wanted="$(TESTS)" ' \
+	    BEGIN { count = split(wanted, names, " "); for (i = 1; i <= count; i++) filter[names[i]] = 1 } \
+	    /^[[:space:]]*(#|$$)/ { next } \
+	    count > 0 && !($$1 in filter) { next } \
+	    { \
+	      known = ($$NF == "known"); last = known ? NF - 1 : NF; \
+	      if (last < 3 || $$2 !~ /^[0-9]+$$/ || $$3 !~ /^(base|sig|both)$$/) { \
+	        print "test: dv/tests/tests.list line " NR " is malformed: " $$0 >> "build/test/errors"; next \
+	      } \
+	      extra = ""; for (i = 4; i <= last; i++) extra = extra " " $$i; \
+	      seed = ($$2 > 0) ? " +verilator+seed+" $$2 : ""; \
+	      split($$3 == "both" ? "base sig" : $$3, builds, " "); \
+	      for (b in builds) \
+	        printf "%03d.%s.%s.%s\t%s\t%d\tbuild/tb/%s/Vtb_top\t+test=%s +seed=%s +verilator+rand+reset+2%s%s\n", \
+	          NR, $$1, builds[b], $$2, $$1, known, builds[b], $$1, $$2, seed, extra \
+	    }' dv/tests/tests.list >> build/test/jobs; \
+	fi
+	@echo "test: running $$(wc -l < build/test/jobs) test(s), $(NPROC) at a time"
+	@xargs -r -d '\n' -P $(NPROC) -n 1 bash -c "$$test_job" test_job < build/test/jobs
+	@cat build/test/errors 2>/dev/null || true
+	@for result in build/test/log/*.result; do \
+	  [ -f "$$result" ] || continue; \
+	  read -r status id rc seconds < $$result; \
+	  if [ $$status != pass ]; then \
+	    echo "--- $$id ($$status), last lines of build/test/log/$$id.log"; \
+	    tail -15 build/test/log/$$id.log; \
+	  fi; \
+	done
+	@if grep -h 'MEASURE' build/test/log/*.log > /dev/null 2>&1; then \
+	  echo "measurements:"; \
+	  for log in build/test/log/*.log; do \
+	    { grep -h 'MEASURE' $$log || true; } | sed -e "s|^|  $$(basename $$log .log): |"; \
+	  done; \
+	fi
+	@cat build/test/log/*.result > build/test/results 2>/dev/null || true; \
+	passed=$$(grep -c '^pass ' build/test/results || true); \
+	failed=$$(grep -c '^fail ' build/test/results || true); \
+	known=$$(grep -c '^known ' build/test/results || true); \
+	errors=$$( [ -f build/test/errors ] && wc -l < build/test/errors || echo 0 ); \
+	failed=$$(( failed + errors )); \
+	[ $$(( passed + failed + known )) -gt 0 ] || echo "test: no test ran"; \
+	echo "known issues: $$known failing (listed)"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$(( passed + known )) -gt 0 ]
+
+# protocol models
+
+model:
+	@command -v rumur > /dev/null || { echo "model: rumur not found (apt-get install rumur)"; exit 1; }
+	@models="$(wildcard dv/model/*.m)"; \
+	[ -n "$$models" ] || { echo "model: no models in dv/model"; exit 1; }; \
+	mkdir -p build/model; status=0; \
+	for model in $$models; do \
+	  name=$$(basename $$model .m); \
+	  echo "model: $$name"; \
+	  if ! rumur --output build/model/$$name.c $$model > build/model/$$name.rumur.log 2>&1; then \
+	    cat build/model/$$name.rumur.log; echo "model: $$name does not translate"; status=1; continue; \
+	  fi; \
+	  if ! gcc -std=c11 -O2 -mcx16 -o build/model/$$name build/model/$$name.c -lpthread \
+	      > build/model/$$name.gcc.log 2>&1; then \
+	    tail -20 build/model/$$name.gcc.log; echo "model: $$name does not compile"; status=1; continue; \
+	  fi; \
+	  rc=0; timeout $(MODEL_TIMEOUT) build/model/$$name > build/model/$$name.log 2>&1 || rc=$$?; \
+	  grep -E 'State Space Explored|states|rules fired' build/model/$$name.log | tail -3 || true; \
+	  if [ $$rc -eq 0 ] && grep -q 'No error found' build/model/$$name.log; then \
+	    echo "model: $$name passed"; \
+	  else \
+	    tail -30 build/model/$$name.log; \
+	    [ $$rc -eq 124 ] && echo "model: $$name ran past $(MODEL_TIMEOUT) s"; \
+	    echo "model: $$name FAILED (exit $$rc, log: build/model/$$name.log)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# synthesis and layout
+
+synth:
+	@command -v openroad > /dev/null || { echo "synth: openroad not found on PATH"; exit 1; }
+	@mkdir -p build/syn
+	@[ -f $(FLOW_HOME)/Makefile ] || { echo "synth: no flow in FLOW_HOME=$(FLOW_HOME)"; exit 1; }
+	@$(foreach build,$(BUILDS),\
+	echo "synth: $(build) build"; \
+	$(call ORFS,$(build),syn) synth > build/syn/$(build).log 2>&1 \
+	  || { tail -30 build/syn/$(build).log; echo "synth: $(build) build FAILED"; exit 1; }; \
+	$(call ORFS,$(build),syn) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=adl_timing \
+	  ADL_STAGE=synth ADL_TIMING_REPORT=$(CURDIR)/build/syn/$(build)/timing.rpt \
+	  >> build/syn/$(build).log 2>&1 \
+	  || { tail -30 build/syn/$(build).log; echo "synth: timing of the $(build) build FAILED"; exit 1; };)
+	@python3 syn/report.py $(foreach build,$(BUILDS),build/syn/$(build)/timing.rpt)
+
+PNR_BUILD ?= base
+pnr:
+	@command -v openroad > /dev/null || { echo "pnr: openroad not found on PATH"; exit 1; }
+	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr: no flow in FLOW_HOME=$(FLOW_HOME)"; exit 1; }
+	@mkdir -p build/pnr
+	@echo "pnr: $(PNR_BUILD) build, full flow (log: build/pnr/$(PNR_BUILD).log)"
+	@$(call ORFS,$(PNR_BUILD),pnr) finish > build/pnr/$(PNR_BUILD).log 2>&1 \
+	  || { tail -30 build/pnr/$(PNR_BUILD).log; echo "pnr: $(PNR_BUILD) build FAILED"; exit 1; }
+	@$(call ORFS,$(PNR_BUILD),pnr) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=adl_timing \
+	  ADL_STAGE=final ADL_TIMING_REPORT=$(CURDIR)/build/pnr/$(PNR_BUILD)/timing.rpt \
+	  >> build/pnr/$(PNR_BUILD).log 2>&1 \
+	  || { tail -30 build/pnr/$(PNR_BUILD).log; echo "pnr: timing of the $(PNR_BUILD) build FAILED"; exit 1; }
+	@python3 syn/report.py --signoff build/pnr/$(PNR_BUILD)/timing.rpt \
+	  --log-dir build/pnr/$(PNR_BUILD)/logs/asap7/$(TOP)_$(PNR_BUILD)/$(PNR_BUILD)
+
+# coverage, formal and mutants
+
+COVERAGE_MIN ?= 90
+coverage:
+	@[ -f dv/tb/tb.f ] || { echo "coverage: dv/tb/tb.f is missing, nothing to measure"; exit 1; }
+	@[ -f dv/tests/tests.list ] || { echo "coverage: dv/tests/tests.list is missing"; exit 1; }
+	@rm -rf build/cov/data; mkdir -p build/cov/data
+	@for build in $(BUILDS); do \
+	  echo "coverage: building the $$build build"; \
+	  verilator --binary --timing --assert -j 0 --coverage-line --coverage-user --top-module tb_top \
+	    -f rtl/adl_$$build.f -f dv/tb/tb.f -GSigBuild=$$([ $$build = sig ] && echo 1 || echo 0) \
+	    -Mdir build/cov/$$build > build/cov/$$build.log 2>&1 \
+	    || { tail -30 build/cov/$$build.log; echo "coverage: build FAILED"; exit 1; }; \
+	done
+	@awk '/^[[:space:]]*(#|$$)/ { next } \
+	  { last = ($$NF == "known") ? NF - 1 : NF; extra = ""; for (i = 4; i <= last; i++) extra = extra " " $$i; \
+	    split($$3 == "both" ? "base sig" : $$3, builds, " "); \
+	    seed = ($$2 > 0) ? " +verilator+seed+" $$2 : ""; \
+	    for (b in builds) printf "build/cov/%s/Vtb_top +test=%s +seed=%s%s +verilator+rand+reset+2 +verilator+coverage+file+build/cov/data/%03d.%s.dat%s\n", \
+	      builds[b], $$1, $$2, seed, NR, builds[b], extra }' dv/tests/tests.list > build/cov/jobs
+	@xargs -r -d '\n' -P $(NPROC) -I{} bash -c 'timeout $(TEST_TIMEOUT) {} > /dev/null 2>&1 || true' < build/cov/jobs
+	@ls build/cov/data/*.dat > /dev/null 2>&1 || { echo "coverage: no run wrote coverage data"; exit 1; }
+	@verilator_coverage --write-info build/cov/merged.info build/cov/data/*.dat
+	@verilator_coverage --write build/cov/merged.dat build/cov/data/*.dat
+	@awk -v minimum=$(COVERAGE_MIN) ' \
+	  /^SF:/ { keep = ($$0 ~ /\/rtl\// || $$0 ~ /^SF:rtl\//) && $$0 !~ /\/sim\// } \
+	  keep && /^DA:/ { split(substr($$0, 4), f, ","); lines++; if (f[2] > 0) hit++ } \
+	  keep && /^BRDA:/ { split(substr($$0, 6), f, ","); branches++; if (f[4] != "-" && f[4] > 0) taken++ } \
+	  END { \
+	    if (lines == 0) { print "coverage: no RTL lines in the coverage data"; exit 1 } \
+	    line_pct = 100 * hit / lines; branch_pct = branches ? 100 * taken / branches : 0; \
+	    printf "coverage: lines %d/%d (%.1f%%), branches %d/%d (%.1f%%)\n", hit, lines, line_pct, taken, branches, branch_pct; \
+	    if (branches == 0) { print "coverage: no branch data"; exit 1 } \
+	    exit (line_pct < minimum || branch_pct < minimum) }' build/cov/merged.info
+	@awk 'index($$0, "v_user/") && $$NF == 0' build/cov/merged.dat | tr '\001\002' ' =' > build/cov/uncovered
+	@sed -e 's/^/  never hit: /' build/cov/uncovered
+	@echo "coverage: $$(wc -l < build/cov/uncovered) cover point(s) never hit"; [ ! -s build/cov/uncovered ]
+
+formal:
+	@command -v sby > /dev/null || { echo "formal: sby not found on PATH"; exit 1; }
+	@proofs="$(wildcard dv/formal/*.sby)"; \
+	[ -n "$$proofs" ] || { echo "formal: no proofs in dv/formal"; exit 1; }; \
+	mkdir -p build/formal; status=0; \
+	for proof in $$proofs; do \
+	  name=$$(basename $$proof .sby); \
+	  rc=0; sby -f -d build/formal/$$name $$proof > build/formal/$$name.log 2>&1 || rc=$$?; \
+	  if [ $$rc -eq 0 ] && [ -f build/formal/$$name/PASS ]; then \
+	    echo "formal: $$name passed"; \
+	  else \
+	    tail -20 build/formal/$$name.log; echo "formal: $$name FAILED (exit $$rc)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+mutants:
+	@[ -f dv/mutants/mutants.tsv ] || { echo "mutants: dv/mutants/mutants.tsv is missing (not drawn yet)"; exit 1; }
+	@bash dv/mutants/run.sh $(MUTANTS)
+
+clean:
+	rm -rf build

@@ -1,0 +1,204 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for mutation testing and add them to mutants.tsv.
+
+Lines are drawn once with shuf from the units' RTL files in two classes:
+control lines are if, else-if and case conditions inside always_ff and
+always_comb blocks, and datapath lines are continuous assign statements.
+Half of the draw comes from each class. Only lines that at least one
+operator applies to are candidates. Assertion, declaration and reset
+lines never are. Of the operators in OPERATORS that apply to a line, in
+list order, row n takes number n modulo their count, and it changes the
+first match only. Rows already in the table are kept and their lines are
+not drawn again, so a later draw only adds rows.
+"""
+
+import argparse
+import hashlib
+import re
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+UNITS = ("pipe", "tag", "data", "miss", "snoop", "txc", "sig", "regs")
+COLUMNS = ("id", "file", "line", "old", "new", "operator", "test", "waiver")
+HEADER = (
+    "# Deliberate test bugs. Each row is a one-line fault in the RTL that the named\n"
+    "# test must catch when run.sh applies it to a copy of the tree. The table is\n"
+    "# written by draw.py before any run, and rows are only ever added. A row is\n"
+    "# removed only when it does not build or its line is gone. The waiver column\n"
+    "# holds the reason for a survivor that is accepted, at most two in all.\n"
+)
+RANDOM_SEED = b"adularia-htm mutants"
+
+
+def replace_condition(line, value):
+    match = re.search(r"\bif\s*\(", line)
+    if not match:
+        return None
+    depth = 0
+    for index in range(match.end() - 1, len(line)):
+        if line[index] == "(":
+            depth += 1
+        elif line[index] == ")":
+            depth -= 1
+            if depth == 0:
+                if line[match.end():index].strip() in ("1'b0", "1'b1"):
+                    return None
+                return line[:match.end()] + value + line[index:]
+    return None
+
+
+def substitute(pattern, replacement):
+    def apply(line):
+        new, count = re.subn(pattern, replacement, line, count=1)
+        return new if count else None
+    return apply
+
+
+# fixed operator list, in order
+OPERATORS = (
+    ("eq_to_ne", substitute(r" == ", " != ")),
+    ("ne_to_eq", substitute(r" != ", " == ")),
+    ("land_to_lor", substitute(r" && ", " || ")),
+    ("lor_to_land", substitute(r" \|\| ", " && ")),
+    ("and_to_or", substitute(r" & ", " | ")),
+    ("or_to_and", substitute(r" \| ", " & ")),
+    ("xor_to_or", substitute(r" \^ ", " | ")),
+    ("drop_not", substitute(r"(?<![!=<>])[!~](?=[\w(])", "")),
+    ("zero_to_one", substitute(r"1'b0", "1'b1")),
+    ("one_to_zero", substitute(r"1'b1", "1'b0")),
+    ("plus_to_minus", substitute(r" \+ ", " - ")),
+    ("minus_to_plus", substitute(r" - ", " + ")),
+    ("condition_true", lambda line: replace_condition(line, "1'b1")),
+    ("condition_false", lambda line: replace_condition(line, "1'b0")),
+)
+
+# reset branches are left out because every test catches them
+SKIP = re.compile(r"^\s*(//|`)|\b(assert|assume|cover|property|sequence|\$error|\$fatal|"
+                  r"\$display|localparam|parameter|typedef|input|output|logic|initial)\b|##|\|->|\|=>")
+
+
+def candidates(path, relative):
+    """Yield (class, line number, text) for the lines of one file."""
+    depth = 0
+    inside = False
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        code = text.split("//")[0]
+        if re.search(r"\balways_(ff|comb)\b", code):
+            inside = True
+            depth = 0
+        opened = len(re.findall(r"\b(begin|case[zx]?)\b", code))
+        closed = len(re.findall(r"\b(end|endcase)\b", code))
+        kind = None
+        if SKIP.search(text) or "\t" in text:
+            kind = None
+        elif inside and re.search(r"\b(if|case[zx]?)\s*\(", code) and "rst_n" not in code:
+            kind = "control"
+        elif not inside and re.match(r"\s*assign\b", code):
+            kind = "datapath"
+        if kind and any(apply(text) for _, apply in OPERATORS):
+            yield kind, number, text
+        if inside:
+            depth += opened - closed
+            if depth <= 0 and (opened or closed or code.strip().endswith(";")):
+                inside = depth > 0
+
+
+def shuffle(lines, count):
+    """Draw count lines with shuf from a fixed byte stream."""
+    with tempfile.NamedTemporaryFile() as source:
+        block = b""
+        for counter in range(1 << 15):
+            block = hashlib.sha256(RANDOM_SEED + counter.to_bytes(4, "big")).digest()
+            source.write(block)
+        source.flush()
+        result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source.name}"],
+                                input="\n".join(lines) + "\n", capture_output=True, text=True,
+                                check=True)
+    return result.stdout.splitlines()
+
+
+def read_table(table):
+    rows = []
+    if table.exists():
+        for text in table.read_text().splitlines():
+            if text.startswith("#") or not text.strip() or text.startswith("id\t"):
+                continue
+            rows.append(dict(zip(COLUMNS, text.split("\t"))))
+    return rows
+
+
+def unit_of(relative):
+    match = re.match(r"rtl/adl_([a-z0-9]+)", relative)
+    return match[1] if match else None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--table", type=Path, default=TABLE, help="table to add rows to")
+    parser.add_argument("--count", type=int, default=30, help="rows to add (half control)")
+    parser.add_argument("--units", nargs="+", default=list(UNITS), help="units to draw from")
+    parser.add_argument("--test", action="append", default=[], metavar="UNIT=TEST",
+                        help="test that must catch faults in UNIT (UNIT may be 'default')")
+    args = parser.parse_args()
+
+    tests = dict(item.split("=", 1) for item in args.test)
+    listed = []
+    for entry in (ROOT / "rtl" / "adl_base.f").read_text().splitlines():
+        entry = entry.split("//")[0].strip()
+        if re.fullmatch(r"rtl/adl_[a-z0-9_]+\.sv", entry) and not entry.endswith("_pkg.sv") \
+                and unit_of(entry) in args.units:
+            listed.append(entry)
+    missing = [entry for entry in listed if not (ROOT / entry).exists()]
+    if missing:
+        sys.exit(f"draw: listed files missing: {' '.join(missing)}")
+    if not listed:
+        sys.exit("draw: no unit files to draw from")
+
+    rows = read_table(args.table)
+    taken = {(row["file"], row["line"]) for row in rows}
+    pools = {"control": [], "datapath": []}
+    texts = {}
+    for relative in listed:
+        for kind, number, text in candidates(ROOT / relative, relative):
+            if (relative, str(number)) not in taken:
+                key = f"{relative}:{number}"
+                pools[kind].append(key)
+                texts[key] = text
+
+    control = args.count // 2 + args.count % 2
+    wanted = {"control": control, "datapath": args.count - control}
+    drawn = []
+    for kind, count in wanted.items():
+        if len(pools[kind]) < count:
+            sys.exit(f"draw: only {len(pools[kind])} {kind} lines for {count} rows")
+        drawn += [(kind, key) for key in shuffle(sorted(pools[kind]), count)]
+
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    added = []
+    for kind, key in drawn:
+        relative, number = key.rsplit(":", 1)
+        text = texts[key]
+        unit = unit_of(relative)
+        test = tests.get(unit, tests.get("default"))
+        if not test:
+            sys.exit(f"draw: no test named for unit {unit} (use --test {unit}=NAME)")
+        applicable = [(name, apply(text)) for name, apply in OPERATORS if apply(text)]
+        name, new = applicable[(next_id - 1) % len(applicable)]
+        added.append({"id": f"m{next_id:02d}", "file": relative, "line": number, "old": text,
+                      "new": new, "operator": name, "test": test, "waiver": ""})
+        next_id += 1
+
+    with args.table.open("w") as table:
+        table.write(HEADER)
+        table.write("\t".join(COLUMNS) + "\n")
+        for row in rows + added:
+            table.write("\t".join(row.get(column, "") for column in COLUMNS) + "\n")
+    print(f"draw: added {len(added)} rows to {args.table}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,81 @@
+#!/usr/bin/env bash
+# usage: run.sh [id or unit ...]; no argument runs every row of mutants.tsv
+set -uo pipefail
+self=$(readlink -f "$0")
+cd "$(dirname "$self")/../.."
+
+table=dv/mutants/mutants.tsv
+out=build/mutants
+cpus=$(nproc)
+jobs=${MUTANT_JOBS:-$(( cpus / 2 > 0 ? cpus / 2 : 1 ))}
+timeout=${MUTANT_TIMEOUT:-900}
+
+[ -f "$table" ] || { echo "mutants: $table is missing"; exit 1; }
+
+# one mutant: copy the tree, change the line, run the named test there
+if [ "${1:-}" = "--one" ]; then
+  IFS=$'\t' read -r id file line old new operator test waiver <<< "$2"
+  dir=$out/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  tar -C . --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
+  if [ "$(sed -n "${line}p" "$dir/$file")" != "$old" ]; then
+    status=line-gone
+  else
+    NEW_TEXT="$new" awk -v target="$line" 'NR == target { print ENVIRON["NEW_TEXT"]; next } { print }' \
+      "$file" > "$dir/$file"
+    make -C "$dir" --no-print-directory test TESTS="$test" TEST_TIMEOUT="$timeout" > "$dir.log" 2>&1
+    results=$dir/build/test/results
+    # a failing run kills, a missing binary or a wall-clock time-out does not
+    if [ ! -s "$results" ]; then
+      status=no-test
+    elif awk '$1 == "fail" && $3 != 124 && $3 != 127 { found = 1 } END { exit !found }' "$results"; then
+      status=killed
+    elif awk '$3 == 127 { found = 1 } END { exit !found }' "$results"; then
+      status=build-error
+    elif awk '$3 == 124 { found = 1 } END { exit !found }' "$results"; then
+      status=time-out
+    else
+      status=survived
+    fi
+  fi
+  printf '%s\t%s\t%s:%s\t%s\t%s\t%s\n' "$id" "$status" "$file" "$line" "$operator" "$test" "$waiver" \
+    > "$dir.result"
+  printf '%-12s %s %s:%s %s (%s)\n' "$status" "$id" "$file" "$line" "$operator" "$test"
+  exit 0
+fi
+
+# rows to run: every row, or those whose id or unit is named
+mkdir -p "$out"
+rm -f "$out"/*.result
+grep -v -e '^#' -e '^id	' -e '^[[:space:]]*$' "$table" | while IFS=$'\t' read -r id file rest; do
+  unit=$(basename "$file" .sv)
+  unit=${unit#adl_}
+  unit=${unit%%_*}
+  if [ $# -eq 0 ] || printf '%s\n' "$@" | grep -qx -e "$id" -e "$unit"; then
+    printf '%s\t%s\t%s\n' "$id" "$file" "$rest"
+  fi
+done > "$out/rows"
+[ -s "$out/rows" ] || { echo "mutants: no rows selected"; exit 1; }
+
+echo "mutants: running $(wc -l < "$out/rows") mutant(s), $jobs at a time"
+xargs -d '\n' -P "$jobs" -n 1 bash "$self" --one < "$out/rows"
+
+# summary
+cat "$out"/*.result > "$out/results.tsv"
+count() { cut -f2 "$out/results.tsv" | grep -cx "$1"; }
+killed=$(count killed)
+waived=$(awk -F'\t' '$2 == "survived" && $6 != ""' "$out/results.tsv" | wc -l)
+open_survivors=$(awk -F'\t' '$2 == "survived" && $6 == ""' "$out/results.tsv" | wc -l)
+other=$(awk -F'\t' '$2 != "survived" && $2 != "killed"' "$out/results.tsv" | wc -l)
+echo "mutants: $killed killed, $open_survivors survived, $waived waived," \
+  "$other not run to a verdict (build error, time-out, line gone or no test)"
+status=0
+[ "$open_survivors" -eq 0 ] || status=1
+[ "$other" -eq 0 ] || status=1
+total_waived=$(awk -F'\t' '!/^#/ && $1 != "id" && $8 != ""' "$table" | wc -l)
+if [ "$total_waived" -gt 2 ]; then
+  echo "mutants: $total_waived waivers in $table, at most 2 are allowed"
+  status=1
+fi
+exit $status

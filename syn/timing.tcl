@@ -1,0 +1,74 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+# ADL_STAGE is synth (ideal clock, no parasitics) or final (routed)
+set stage $::env(ADL_STAGE)
+if { $stage eq "synth" } {
+  load_design 1_synth.odb 1_synth.sdc
+
+  # the reset tree is one unbuffered net before placement, so only data
+  # pins are timed here
+  sta::set_recovery_removal_checks_enabled 0
+} else {
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+  if { [file exists $::env(RESULTS_DIR)/6_final.spef] } {
+    read_spef $::env(RESULTS_DIR)/6_final.spef
+  } else {
+    error "6_final.spef is missing"
+  }
+  sta::set_recovery_removal_checks_enabled 1
+}
+
+set report_file $::env(ADL_TIMING_REPORT)
+close [open $report_file w]
+proc emit { line } {
+  set channel [open $::report_file a]
+  puts $channel $line
+  close $channel
+}
+
+# cell counts
+set cells 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if { [$master isBlock] } {
+    incr macros
+  } elseif { [$master getType] eq "CORE" } {
+    incr cells
+  }
+}
+emit "stage $stage"
+emit "cells $cells"
+emit "macros $macros"
+emit "flops [llength [all_registers -edge_triggered -cells]]"
+emit "latches [llength [all_registers -level_sensitive -cells]]"
+if { $stage ne "synth" } {
+  emit "routed [design_is_routed -verbose]"
+}
+
+# slack per corner
+foreach corner $::env(CORNERS) {
+  emit "setup_ws $corner [format %.1f [sta::worst_slack -max -scene $corner]]"
+  emit "setup_tns $corner [format %.1f [sta::total_negative_slack -max -scene $corner]]"
+  emit "hold_ws $corner [format %.1f [sta::worst_slack -min -scene $corner]]"
+}
+
+# worst endpoints and the worst path in full
+foreach corner $::env(CORNERS) {
+  emit "begin setup_paths $corner"
+  report_checks -path_delay max -scenes $corner -group_path_count 10 \
+    -endpoint_path_count 1 -format end -digits 1 >> $report_file
+  report_checks -path_delay max -scenes $corner -format full \
+    -fields {fanout cap slew} -digits 1 >> $report_file
+  emit "end setup_paths $corner"
+}
+if { $stage ne "synth" } {
+  foreach corner $::env(CORNERS) {
+    emit "begin hold_paths $corner"
+    report_checks -path_delay min -scenes $corner -format full \
+      -fields {fanout cap slew} -digits 1 >> $report_file
+    emit "end hold_paths $corner"
+  }
+}
+emit "done"
