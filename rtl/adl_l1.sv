@@ -285,7 +285,7 @@ module adl_l1
   logic [1:0]                  tag_enables;
 
   // gated clock for the read and write sets
-  // the gate is held open during reset, because a simulator that starts with
+  // the gate passes the clock during reset, because a simulator that starts with
   // reset already low sees no reset edge and would leave those flops unknown
   adl_clock_gate u_rw_gate (
     .clk_i      (clk_i),

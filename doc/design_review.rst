@@ -1,0 +1,216 @@
+=============
+Design review
+=============
+
+The plan of the block was reviewed before design work by reviewers who had
+only the requirements and the plan. Each fault below was shown with a
+concrete case worked through the plan, and the plan was fixed before any RTL
+was written. A test marked "planned" does not exist yet.
+
+.. list-table:: Review of the plan
+   :header-rows: 1
+   :widths: 6 38 11 30 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - A transactional store to an M line sends its clean copy, the copy waits
+       for a credit, and the line takes W. A snoop that hits W is answered
+       without data, so the home node serves a stale L2 and later drops the
+       clean copy. After commit, a snoop could also be served from the old
+       copy.
+     - data corruption
+     - The line stays M until the WB_ACK of its clean copy, and only then
+       is the store drained and W set. Snoop data comes from the line when
+       the tag hits. At most one unacknowledged write-back entry per line.
+     - ``tx_clean_copy_snoop`` (planned)
+   * - DR2
+     - A snoop sees W in S1 in the cycle the commit condition is met. Its
+       conflict arrives in the first commit cycle and is ignored, so one W
+       line is invalidated while the others commit.
+     - data corruption
+     - Snoops and commit are ordered at S1. Commit starts only with no
+       conflict in S1 or S2 and no abort pending, and from then on S1 sees
+       R and W as clear.
+     - ``tx_commit_snoop_race`` (planned)
+   * - DR3
+     - A transactional drain to an E line is in D1 at the abort edge. Only D2
+       was cancelled, so the drain writes afterwards and leaves the aborted
+       value in a valid line.
+     - data corruption
+     - An abort cancels all drains in D0 to D2 and all pending clean-copy
+       requests.
+     - ``tx_abort_drain`` (planned)
+   * - DR4
+     - An interrupt, or a capacity eviction for an older miss, aborts in the
+       second commit cycle after a snoop has already taken a committed line.
+     - data corruption
+     - From the first commit cycle on, all abort sources are masked and
+       victim choice waits.
+     - ``tx_commit_irq`` (planned)
+   * - DR5
+     - An asynchronous abort reported by a pulse meets a nested begin in the
+       same cycle. The block starts a new transaction, and the core's
+       fallback stores become transactional.
+     - data corruption
+     - The abort report is a valid/ready channel. The block stays in ABORTED
+       until the core accepts it and answers begin and commit with ABORTED
+       meanwhile.
+     - ``tx_async_abort_begin`` (planned)
+   * - DR6
+     - The home node returns credits right after its reset while the block
+       is still in its synchronizer cycles. The credits are lost and the
+       first miss hangs.
+     - deadlock
+     - The block drives a link-ready output from its synchronized reset,
+       and credits flow only while both sides are ready.
+     - ``link_credit_start``, ``reset_first_access`` (planned)
+   * - DR7
+     - A dirty line is evicted, its data waits for a credit, and a load of
+       the line misses. The home node answers from the stale L2.
+     - data corruption
+     - Each new miss is compared with the write-back buffer and holds its
+       request until that entry's WB_ACK.
+     - ``miss_behind_writeback`` (planned)
+   * - DR8
+     - A store to an S line in the read set gets a new way for its fill. The
+       line is then in the set twice, or its S copy and R bit are lost and a
+       conflict is missed.
+     - data corruption
+     - The MSHR records the S way and the fill overwrites it. Ways reserved
+       by an MSHR are never victims.
+     - ``store_upgrade_shared`` (planned)
+   * - DR9
+     - An in-place update stream puts a load, a read and a write on one
+       single-port macro in one cycle. A drain can starve behind a spin loop,
+       a drain model sustains only 0.76 stores per cycle, and after reset a
+       small region fills one way.
+     - target missed, hang
+     - Row buffer in ``adl_data``, lazy drain, drain priority after two lost
+       cycles or under occupancy, invalid-way search from way (set mod 8).
+       Throughput is measured on the in-place and copy streams, and the
+       random stream is reported.
+     - ``inplace_stream``, ``copy_stream``, ``random_hit_stream``,
+       ``drain_starvation``, ``warmup_spread`` (planned)
+   * - DR10
+     - Two enables per unmerged partial store and four per fill give 1.48
+       data enables per access on a 60/40 mix with 2% misses. Counting tag
+       enables, a hit alone costs two.
+     - target missed
+     - Row buffer and lazy drain. The figure counts data-macro enables and
+       reports tag enables beside it. The mix and the estimate are in
+       Verification plan, section Random transactional mix, and the estimate
+       is 1.288.
+     - ``random_mix`` (planned)
+   * - DR11
+     - A unit-stride load stream needs eight load-wait entries per line, so a
+       16-entry pool keeps only two lines in flight and seven busy MSHRs
+       cannot be reached.
+     - target missed
+     - Load-wait pool of 32 entries and a separate 4-entry overlay table.
+       The target is measured with one load per cycle, each to the next
+       line. Store-miss streams stay limited to two lines by the store
+       buffer, which is documented.
+     - ``streaming_miss`` (planned)
+   * - DR12
+     - The home node sends a snoop every cycle. Snoops always win tag copy 1,
+       so fills and drains never get it and every MSHR stalls.
+     - hang
+     - A fill or drain that has waited four cycles for copy 1 makes the
+       snoop unit hold back snoop credits until it has had its cycle. The
+       snoop bounds count from acceptance and still hold.
+     - ``snoop_flood`` (planned)
+   * - DR13
+     - About 11,000 flops (13,000 in adl-sig) give an estimated 45,000 to
+       60,000 cells per build, above the size at which layout runs whole.
+     - layout budget
+     - Synthesis runs early. Layout runs at full size if the machine allows,
+       otherwise on a reduced configuration from the same configuration
+       struct and constraints, named in the README.
+     - ``make synth``, ``make pnr`` (not run yet)
+
+DR10 also fixed the reading of the target. "SRAM macro enables per access" is
+taken as data-macro enables, because a tag-first hit needs one tag enable and
+one data enable by construction. Tag-macro enables are measured and reported
+beside the figure.
+
+Second review
+=============
+
+A second review of the plan, by reading only, found the cases below. Each
+rule is now part of `Interface <interface.rst>`__ or `Microarchitecture
+<microarchitecture.rst>`__.
+
+.. list-table:: Second review of the plan
+   :header-rows: 1
+   :widths: 4 34 11 27 12 12
+
+   * - No.
+     - Failing case
+     - Severity
+     - Resolution
+     - Status
+     - Covered by
+   * - 1
+     - A clean copy is sent, the transaction aborts, a plain store rewrites
+       the M line, and the late WB_ACK turns it E. The new value is lost on
+       the next silent eviction. The same ack can raise an S line to E while
+       a peer holds S.
+     - data corruption
+     - A WB_ACK turns M into E only if the line is still M and has not been
+       written since the copy was read (Interface, section Write-backs and
+       WB_ACK).
+     - specified, not built yet
+     - ``tx_late_wb_ack`` (planned)
+   * - 2
+     - A transactional load in C0 meets an invalidating snoop in S1. The
+       snoop does not see it, the load hits in C1 as the line is invalidated
+       and sets R on a dead line, and the transaction commits a stale value.
+     - data corruption
+     - In C1 a line that S2 or a victim invalidation is taking counts as
+       invalid, so the load misses and fetches the line again. The rule
+       applies to every load (Microarchitecture, section Load pipeline).
+     - specified, transactional part not built yet
+     - ``snoop_vs_load_hit``, ``tx_load_snoop_c0`` (planned)
+   * - 3
+     - In adl-sig a read-set line leaves the cache by WR_BACK or silently,
+       and a later SNP_SHARED is answered invalid. The directory drops the
+       block, a peer's write sends no snoop, and a stale read commits.
+     - data corruption
+     - Dirty read-set victims use WR_CLEAN, and an SNP_SHARED that hits the
+       signature is answered S (Interface, section Read sets beyond the
+       cache).
+     - specified, not built yet
+     - ``sig_evicted_read_set`` (planned)
+   * - 4
+     - A load loses its way to a drain while a younger store merges into the
+       entry it reads. On replay the load returns the younger data, and a
+       younger store to other bytes of the row can reach the macro first.
+     - data corruption
+     - The load keeps the store-buffer result of its first C1 cycle, and an
+       entry of its row written after that is not drained until the load has
+       read (Microarchitecture, section Load pipeline).
+     - specified
+     - ``load_replay_younger_store`` (planned)
+   * - 5
+     - A fill error drops a transactional store, the buffer is then empty
+       and the transaction commits without it.
+     - data corruption
+     - The transaction aborts with ``CauseCapacity``, the cause on which
+       software falls back instead of retrying. ``FILL_ERROR`` still records
+       the error (Interface, section Aborts).
+     - specified, not built yet
+     - ``tx_fill_error_store`` (planned)
+   * - 6
+     - An errored fill is not acknowledged, so the home node blocks the line
+       and a retry of the load hangs, together with any commit waiting on
+       it.
+     - hang
+     - COMP_ACK is sent for every fill. After an error the home node treats
+       the block as holding no copy, and the block invalidates an S copy it
+       was upgrading (Interface, section Fills and errors).
+     - specified
+     - ``fill_error_waiters`` (planned)
