@@ -1,0 +1,1760 @@
+module tb_pipe;
+  import adl_pkg::*;
+
+  localparam adl_cfg_t Cfg = AdlBaseCfg;
+  localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries);
+  localparam int unsigned MshrCount = Cfg.MshrEntries;
+  localparam int unsigned LoadWaitSlots = 6;
+  localparam int unsigned PendSlots = LoadWaitSlots + MshrCount;
+  localparam int unsigned LoadIds = 2 ** LoadIdWidth;
+  localparam int unsigned WatchdogCycles = 400000;
+
+  typedef logic [LineAddrWidth-1:0] line_t;
+  typedef logic [DwAddrWidth-1:0] dw_addr_t;
+  typedef logic [RowBits-1:0] row_t;
+  typedef logic [LineBits-1:0] line_data_t;
+  typedef logic [DwBits-1:0] dw_t;
+  typedef logic [DwBytes-1:0] be_t;
+
+  typedef struct {
+    bit    valid;
+    line_t line;
+    int    timer;
+    int    mshr;
+    bit    drain;
+    bit    error;
+  } pend_t;
+
+  typedef struct {
+    bit                     valid;
+    logic [LoadIdWidth-1:0] id;
+    line_t                  line;
+    logic [DwSelWidth-1:0]  dw;
+    be_t                    mask;
+    dw_t                    data;
+  } waiter_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    logic [WayWidth-1:0] way;
+    logic [DataMacroAddrWidth-1:0] row;
+  } access_t;
+
+  typedef struct {
+    logic [MshrIdW-1:0] id;
+    bit                 error;
+  } done_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+
+  // dut ports
+  logic                                                  ld_req_valid;
+  logic                                                  ld_req_ready;
+  adl_load_req_t                                         ld_req;
+  logic                                                  ld_rsp_valid;
+  adl_load_rsp_t                                         ld_rsp;
+  logic                                                  st_req_valid;
+  logic                                                  st_req_ready;
+  adl_store_req_t                                        st_req;
+  adl_line_state_t [           NumSets-1:0][NumWays-1:0] line_state;
+  logic                                                  ld_tag_req;
+  logic            [          SetWidth-1:0]              ld_tag_set;
+  logic                                                  ld_tag_gnt;
+  line_t                                                 ld_tag_line;
+  logic            [           NumWays-1:0]              ld_tag_hit_way;
+  logic                                                  ld_touch_valid;
+  logic            [          SetWidth-1:0]              ld_touch_set;
+  logic            [          WayWidth-1:0]              ld_touch_way;
+  logic                                                  ld_touch_tx;
+  logic                                                  dr_tag_req;
+  logic            [          SetWidth-1:0]              dr_tag_set;
+  logic                                                  dr_tag_gnt;
+  line_t                                                 dr_tag_line;
+  logic            [           NumWays-1:0]              dr_tag_hit_way;
+  logic                                                  dr_write_valid;
+  logic            [          SetWidth-1:0]              dr_write_set;
+  logic            [          WayWidth-1:0]              dr_write_way;
+  logic                                                  dr_write_tx;
+  logic                                                  ld_data_req;
+  logic            [          WayWidth-1:0]              ld_data_way;
+  logic            [DataMacroAddrWidth-1:0]              ld_data_row;
+  logic                                                  ld_data_gnt;
+  row_t                                                  ld_data_rdata;
+  logic                                                  dr_data_rd_req;
+  logic            [          WayWidth-1:0]              dr_data_rd_way;
+  logic            [DataMacroAddrWidth-1:0]              dr_data_rd_row;
+  logic                                                  dr_data_urgent;
+  logic                                                  dr_data_rd_gnt;
+  row_t                                                  dr_data_rdata;
+  logic                                                  dr_data_wr_req;
+  logic            [          WayWidth-1:0]              dr_data_wr_way;
+  logic            [DataMacroAddrWidth-1:0]              dr_data_wr_row;
+  row_t                                                  dr_data_wdata;
+  logic                                                  dr_data_wr_gnt;
+  logic                                                  ld_miss_valid;
+  adl_load_miss_t                                        ld_miss;
+  logic                                                  ld_miss_room1;
+  logic                                                  ld_miss_room2;
+  logic                                                  dr_miss_valid;
+  adl_drain_miss_t                                       dr_miss;
+  logic                                                  dr_miss_ready;
+  logic            [           MshrIdW-1:0]              dr_miss_id;
+  logic                                                  fill_rsp_valid;
+  adl_load_rsp_t                                         fill_rsp;
+  logic                                                  fill_rsp_ready;
+  logic                                                  mshr_done_valid;
+  logic            [           MshrIdW-1:0]              mshr_done_id;
+  logic                                                  mshr_done_error;
+  logic                                                  dr_d1_valid;
+  line_t                                                 dr_d1_line;
+  logic                                                  dr_d2_valid;
+  line_t                                                 dr_d2_line;
+  logic                                                  ld_c1_tx_valid;
+  line_t                                                 ld_c1_line;
+  logic                                                  ld_c2_tx_valid;
+  line_t                                                 ld_c2_line;
+  logic                                                  snp_s2_valid;
+  logic            [          SetWidth-1:0]              snp_s2_set;
+  logic            [          WayWidth-1:0]              snp_s2_way;
+  logic                                                  victim_inval_valid;
+  logic            [          SetWidth-1:0]              victim_inval_set;
+  logic            [          WayWidth-1:0]              victim_inval_way;
+  logic                                                  tx_active;
+  logic                                                  tx_aborted;
+  logic                                                  tx_abort;
+  logic                                                  drain_req;
+  logic                                                  sb_empty;
+  logic                                                  tx_busy;
+  logic                                                  ld_accept;
+  logic                                                  st_accept;
+
+  adl_pipe #(
+      .Cfg        (Cfg),
+      .load_req_t (adl_load_req_t),
+      .load_rsp_t (adl_load_rsp_t),
+      .store_req_t(adl_store_req_t)
+  ) dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .ld_req_valid_i      (ld_req_valid),
+      .ld_req_ready_o      (ld_req_ready),
+      .ld_req_i            (ld_req),
+      .ld_rsp_valid_o      (ld_rsp_valid),
+      .ld_rsp_o            (ld_rsp),
+      .st_req_valid_i      (st_req_valid),
+      .st_req_ready_o      (st_req_ready),
+      .st_req_i            (st_req),
+      .line_state_i        (line_state),
+      .ld_tag_req_o        (ld_tag_req),
+      .ld_tag_set_o        (ld_tag_set),
+      .ld_tag_gnt_i        (ld_tag_gnt),
+      .ld_tag_line_o       (ld_tag_line),
+      .ld_tag_hit_way_i    (ld_tag_hit_way),
+      .ld_touch_valid_o    (ld_touch_valid),
+      .ld_touch_set_o      (ld_touch_set),
+      .ld_touch_way_o      (ld_touch_way),
+      .ld_touch_tx_o       (ld_touch_tx),
+      .dr_tag_req_o        (dr_tag_req),
+      .dr_tag_set_o        (dr_tag_set),
+      .dr_tag_gnt_i        (dr_tag_gnt),
+      .dr_tag_line_o       (dr_tag_line),
+      .dr_tag_hit_way_i    (dr_tag_hit_way),
+      .dr_write_valid_o    (dr_write_valid),
+      .dr_write_set_o      (dr_write_set),
+      .dr_write_way_o      (dr_write_way),
+      .dr_write_tx_o       (dr_write_tx),
+      .ld_data_req_o       (ld_data_req),
+      .ld_data_way_o       (ld_data_way),
+      .ld_data_row_o       (ld_data_row),
+      .ld_data_gnt_i       (ld_data_gnt),
+      .ld_data_rdata_i     (ld_data_rdata),
+      .dr_data_rd_req_o    (dr_data_rd_req),
+      .dr_data_rd_way_o    (dr_data_rd_way),
+      .dr_data_rd_row_o    (dr_data_rd_row),
+      .dr_data_urgent_o    (dr_data_urgent),
+      .dr_data_rd_gnt_i    (dr_data_rd_gnt),
+      .dr_data_rdata_i     (dr_data_rdata),
+      .dr_data_wr_req_o    (dr_data_wr_req),
+      .dr_data_wr_way_o    (dr_data_wr_way),
+      .dr_data_wr_row_o    (dr_data_wr_row),
+      .dr_data_wdata_o     (dr_data_wdata),
+      .dr_data_wr_gnt_i    (dr_data_wr_gnt),
+      .ld_miss_valid_o     (ld_miss_valid),
+      .ld_miss_o           (ld_miss),
+      .ld_miss_room1_i     (ld_miss_room1),
+      .ld_miss_room2_i     (ld_miss_room2),
+      .dr_miss_valid_o     (dr_miss_valid),
+      .dr_miss_o           (dr_miss),
+      .dr_miss_ready_i     (dr_miss_ready),
+      .dr_miss_id_i        (dr_miss_id),
+      .fill_rsp_valid_i    (fill_rsp_valid),
+      .fill_rsp_i          (fill_rsp),
+      .fill_rsp_ready_o    (fill_rsp_ready),
+      .mshr_done_valid_i   (mshr_done_valid),
+      .mshr_done_id_i      (mshr_done_id),
+      .mshr_done_error_i   (mshr_done_error),
+      .dr_d1_valid_o       (dr_d1_valid),
+      .dr_d1_line_o        (dr_d1_line),
+      .dr_d2_valid_o       (dr_d2_valid),
+      .dr_d2_line_o        (dr_d2_line),
+      .ld_c1_tx_valid_o    (ld_c1_tx_valid),
+      .ld_c1_line_o        (ld_c1_line),
+      .ld_c2_tx_valid_o    (ld_c2_tx_valid),
+      .ld_c2_line_o        (ld_c2_line),
+      .snp_s2_valid_i      (snp_s2_valid),
+      .snp_s2_set_i        (snp_s2_set),
+      .snp_s2_way_i        (snp_s2_way),
+      .victim_inval_valid_i(victim_inval_valid),
+      .victim_inval_set_i  (victim_inval_set),
+      .victim_inval_way_i  (victim_inval_way),
+      .tx_active_i         (tx_active),
+      .tx_aborted_i        (tx_aborted),
+      .tx_abort_i          (tx_abort),
+      .drain_req_i         (drain_req),
+      .sb_empty_o          (sb_empty),
+      .tx_busy_o           (tx_busy),
+      .ld_accept_o         (ld_accept),
+      .st_accept_o         (st_accept)
+  );
+
+  // error reporting
+  int errors;
+
+  function automatic void fail(input string message);
+    $display("[%0d] ERROR: %s", cycle, message);
+    errors++;
+    if (errors >= 10) begin
+      $fatal(1, "tb_pipe failed");
+    end
+  endfunction
+
+  // knobs, in parts per thousand
+  int p_tag0_gnt;
+  int p_tag1_gnt;
+  int p_ld_gnt;
+  int p_dr_rd_gnt;
+  int p_dr_wr_gnt;
+  int p_miss_ready;
+  int p_snoop;
+  int miss_latency_min;
+  int miss_latency_max;
+  bit force_ld_deny;
+  bit force_dr_deny;
+  bit error_next_fill;
+  bit fill_as_shared;
+
+  function automatic bit chance(input int per_mille);
+    return int'($urandom_range(999)) < per_mille;
+  endfunction
+
+  // backing memory and reference memory
+  // The reference memory follows the program order at the core port. The
+  // backing memory stands for the L2 and only sees write-backs.
+  line_data_t l2_mem[line_t];
+  logic [7:0] ref_mem[longint unsigned];
+  logic [7:0] ref_tx[longint unsigned];
+
+  function automatic logic [7:0] initial_byte(input longint unsigned addr);
+    return addr[7:0] ^ {addr[13:8], 2'b01} ^ (addr[21:14] * 8'd29);
+  endfunction
+
+  function automatic line_data_t l2_line(input line_t line);
+    line_data_t data;
+    if (l2_mem.exists(line)) begin
+      return l2_mem[line];
+    end
+    for (int b = 0; b < LineBytes; b++) begin
+      data[b*8+:8] = initial_byte(64'({line, 6'(b)}));
+    end
+    return data;
+  endfunction
+
+  function automatic logic [7:0] ref_byte(input longint unsigned addr);
+    if (ref_tx.exists(addr)) begin
+      return ref_tx[addr];
+    end
+    if (ref_mem.exists(addr)) begin
+      return ref_mem[addr];
+    end
+    return initial_byte(addr);
+  endfunction
+
+  // cache model: tags, state and data arrays
+  logic [TagWidth-1:0] tag_q[NumSets][NumWays];
+  adl_mesi_e mesi_q[NumSets][NumWays];
+  logic wbit_q[NumSets][NumWays];
+  row_t mem_q[NumWays][DataMacroWords];
+
+  always_comb begin
+    for (int s = 0; s < NumSets; s++) begin
+      for (int w = 0; w < NumWays; w++) begin
+        line_state[s][w].mesi = mesi_q[s][w];
+        line_state[s][w].r = 1'b0;
+        line_state[s][w].w = wbit_q[s][w];
+      end
+    end
+  end
+
+  function automatic int find_way(input line_t line);
+    for (int w = 0; w < NumWays; w++) begin
+      if (mesi_q[line_set(line)][w] != MesiI && tag_q[line_set(line)][w] == line_tag(line)) begin
+        return w;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic line_data_t cache_line(input int way, input line_t line);
+    line_data_t data;
+    for (int r = 0; r < RowsPerLine; r++) begin
+      data[r*RowBits+:RowBits] = mem_q[way][{line_set(line), 2'(r)}];
+    end
+    return data;
+  endfunction
+
+  // random grant decisions, drawn at the falling edge
+  bit tag0_ok;
+  bit tag1_ok;
+  bit ld_ok;
+  bit dr_rd_ok;
+  bit dr_wr_ok;
+  bit miss_ok;
+
+  always @(negedge clk) begin
+    tag0_ok <= chance(p_tag0_gnt);
+    tag1_ok <= chance(p_tag1_gnt);
+    ld_ok <= chance(p_ld_gnt) && !force_ld_deny;
+    dr_rd_ok <= chance(p_dr_rd_gnt) && !force_dr_deny;
+    dr_wr_ok <= chance(p_dr_wr_gnt) && !force_dr_deny;
+    miss_ok <= chance(p_miss_ready);
+  end
+
+  // fill engine state, needed by the tag grants
+  typedef enum int {
+    FillIdle,
+    FillEvict,
+    FillInstall
+  } fill_state_e;
+
+  fill_state_e fill_state;
+  int fill_slot;
+  int fill_way;
+
+  // tag copies
+  logic ld_rd_q;
+  logic [SetWidth-1:0] ld_rd_set_q;
+  logic [NumWays-1:0][TagWidth-1:0] ld_rd_tags_q;
+  logic dr_rd_q;
+  logic [SetWidth-1:0] dr_rd_set_q;
+  logic [NumWays-1:0][TagWidth-1:0] dr_rd_tags_q;
+
+  assign ld_tag_gnt = tag0_ok && fill_state != FillInstall;
+  assign dr_tag_gnt = tag1_ok && fill_state != FillInstall;
+
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      ld_tag_hit_way[w] = ld_rd_q && ld_rd_tags_q[w] == line_tag(ld_tag_line) &&
+          mesi_q[ld_rd_set_q][w] != MesiI;
+      dr_tag_hit_way[w] = dr_rd_q && dr_rd_tags_q[w] == line_tag(dr_tag_line) &&
+          mesi_q[dr_rd_set_q][w] != MesiI;
+    end
+  end
+
+  always @(posedge clk) begin
+    ld_rd_q <= rst_n && ld_tag_req && ld_tag_gnt;
+    dr_rd_q <= rst_n && dr_tag_req && dr_tag_gnt;
+    if (ld_tag_req && ld_tag_gnt) begin
+      ld_rd_set_q <= ld_tag_set;
+      for (int w = 0; w < NumWays; w++) ld_rd_tags_q[w] <= tag_q[ld_tag_set][w];
+    end
+    if (dr_tag_req && dr_tag_gnt) begin
+      dr_rd_set_q <= dr_tag_set;
+      for (int w = 0; w < NumWays; w++) dr_rd_tags_q[w] <= tag_q[dr_tag_set][w];
+    end
+  end
+
+  // data array: priority of an urgent drain over the load, write ahead of read
+  always_comb begin
+    dr_data_wr_gnt = dr_data_wr_req && dr_wr_ok &&
+        !(ld_data_req && !dr_data_urgent && ld_data_way == dr_data_wr_way);
+    dr_data_rd_gnt = dr_data_rd_req && dr_rd_ok &&
+        !(ld_data_req && !dr_data_urgent && ld_data_way == dr_data_rd_way) &&
+        !(dr_data_wr_req && dr_data_wr_way == dr_data_rd_way);
+    ld_data_gnt = ld_data_req && ld_ok &&
+        !(dr_data_urgent && dr_data_wr_req && dr_data_wr_way == ld_data_way) &&
+        !(dr_data_urgent && dr_data_rd_req && dr_data_rd_way == ld_data_way);
+  end
+
+  // every macro access must name a valid way that holds the line of the request
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ld_data_req && (mesi_q[line_set(
+              ld_tag_line
+          )][ld_data_way] == MesiI || tag_q[line_set(
+              ld_tag_line
+          )][ld_data_way] != line_tag(
+              ld_tag_line
+          ))) begin
+        fail("load read of a way that does not hold its line");
+      end
+      if (dr_data_rd_req && (!(mesi_q[line_set(
+              dr_d1_line
+          )][dr_data_rd_way] inside {MesiE, MesiM}) || tag_q[line_set(
+              dr_d1_line
+          )][dr_data_rd_way] != line_tag(
+              dr_d1_line
+          ))) begin
+        fail("drain read of a way that does not own its line");
+      end
+      if (ld_touch_valid &&
+          ((snp_s2_valid && snp_s2_set == ld_touch_set && snp_s2_way == ld_touch_way) ||
+           (victim_inval_valid && victim_inval_set == ld_touch_set &&
+            victim_inval_way == ld_touch_way))) begin
+        fail("load hit on a line that is removed or downgraded in the same cycle");
+      end
+      if (dr_write_valid && tag_q[dr_write_set][dr_write_way] != line_tag(dr_d2_line)) begin
+        fail("drain write to a way that holds another line");
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    ld_data_rdata <= ld_data_gnt ? mem_q[ld_data_way][ld_data_row] : {4{$urandom()}};
+    dr_data_rdata <= dr_data_rd_gnt ? mem_q[dr_data_rd_way][dr_data_rd_row] : {4{$urandom()}};
+  end
+
+  // miss model
+  pend_t pend[PendSlots];
+  waiter_t waiter[LoadWaitSlots];
+  bit mshr_used[MshrCount];
+  adl_load_rsp_t fill_queue[$];
+  done_t done_queue[$];
+  int waiting_loads;
+
+  function automatic int pend_of(input line_t line);
+    for (int p = 0; p < PendSlots; p++) begin
+      if (pend[p].valid && pend[p].line == line) return p;
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_pend();
+    for (int p = 0; p < PendSlots; p++) begin
+      if (!pend[p].valid) return p;
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_mshr();
+    for (int m = 0; m < MshrCount; m++) begin
+      if (!mshr_used[m]) return m;
+    end
+    return -1;
+  endfunction
+
+  int dr_slot;
+  int dr_mshr_pick;
+
+  // in the install cycle of its line a drain miss may only join an MSHR that has one
+  always_comb begin
+    dr_slot = pend_of(dr_miss.line);
+    dr_mshr_pick = -1;
+    if (fill_state == FillInstall && pend[fill_slot].line == dr_miss.line) begin
+      dr_mshr_pick = pend[fill_slot].mshr;
+    end else if (dr_slot >= 0 && pend[dr_slot].mshr >= 0) begin
+      dr_mshr_pick = pend[dr_slot].mshr;
+    end else if (dr_slot >= 0 || free_pend() >= 0) begin
+      dr_mshr_pick = free_mshr();
+    end
+    dr_miss_ready = miss_ok && dr_mshr_pick >= 0;
+    dr_miss_id = dr_mshr_pick >= 0 ? MshrIdW'(dr_mshr_pick) : '0;
+  end
+
+  // snoops and victims
+  logic snp_pick;
+  logic snp_pick_shared;
+  logic [SetWidth-1:0] snp_pick_set;
+  logic [WayWidth-1:0] snp_pick_way;
+  logic [SetWidth-1:0] snoop_sets[$];
+
+  always @(negedge clk) begin
+    snp_pick <= 1'b0;
+    if (rst_n && snoop_sets.size() > 0 && chance(p_snoop)) begin
+      snp_pick_set <= snoop_sets[$urandom_range(snoop_sets.size()-1)];
+      snp_pick_way <= WayWidth'($urandom_range(NumWays - 1));
+      snp_pick_shared <= $urandom_range(1) == 1;
+      snp_pick <= 1'b1;
+    end
+  end
+
+  assign snp_s2_valid = snp_pick && mesi_q[snp_pick_set][snp_pick_way] != MesiI &&
+      !(fill_state != FillIdle && line_set(
+      pend[fill_slot].line
+  ) == snp_pick_set && fill_way == int'(snp_pick_way));
+  assign snp_s2_set = snp_pick_set;
+  assign snp_s2_way = snp_pick_way;
+
+  assign victim_inval_valid = fill_state == FillEvict;
+  assign victim_inval_set = line_set(pend[fill_slot].line);
+  assign victim_inval_way = WayWidth'(fill_way);
+
+  assign ld_miss_room1 = waiting_loads + 1 <= LoadWaitSlots;
+  assign ld_miss_room2 = waiting_loads + 2 <= LoadWaitSlots;
+
+  // event counters and logs
+  int n_dr_write;
+  int n_dr_read;
+  int n_ld_read;
+  int n_ld_req_cycles;
+  int n_ld_miss;
+  int n_dr_miss;
+  int n_fill_rsp;
+  int n_join_on_done;
+  longint first_dr_tag;
+  access_t drain_writes[$];
+  access_t load_reads[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dr_write_valid) begin
+        n_dr_write++;
+        drain_writes.push_back('{cycle, dr_data_wr_way, dr_data_wr_row});
+      end
+      if (dr_data_rd_req && dr_data_rd_gnt) n_dr_read++;
+      if (ld_data_req) n_ld_req_cycles++;
+      if (ld_data_req && ld_data_gnt) begin
+        n_ld_read++;
+        load_reads.push_back('{cycle, ld_data_way, ld_data_row});
+      end
+      if (ld_miss_valid) n_ld_miss++;
+      if (dr_miss_valid && dr_miss_ready) n_dr_miss++;
+      if (fill_rsp_valid && fill_rsp_ready) n_fill_rsp++;
+      if (dr_tag_req && first_dr_tag < 0) first_dr_tag = longint'(cycle);
+      if (dr_miss_valid && dr_miss_ready && mshr_done_valid && dr_miss_id == mshr_done_id) begin
+        n_join_on_done++;
+      end
+    end
+  end
+
+  task automatic clear_counters();
+    n_dr_write = 0;
+    n_dr_read = 0;
+    n_ld_read = 0;
+    n_ld_req_cycles = 0;
+    n_ld_miss = 0;
+    n_dr_miss = 0;
+    n_fill_rsp = 0;
+    n_join_on_done = 0;
+    first_dr_tag = -1;
+    drain_writes.delete();
+    load_reads.delete();
+  endtask
+
+  // state model update at the clock edge
+  // Writers are applied lowest priority first so that the last one wins, as in
+  // adl_tag.
+  task automatic write_back(input int set, input int way);
+    line_t line;
+    line = {tag_q[set][way], SetWidth'(set)};
+    if (mesi_q[set][way] == MesiM && !wbit_q[set][way]) begin
+      l2_mem[line] = cache_line(way, line);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_state <= FillIdle;
+      fill_slot  <= 0;
+      fill_way   <= 0;
+    end else begin
+      // drain write
+      if (dr_write_valid) begin
+        if (!(mesi_q[dr_write_set][dr_write_way] inside {MesiE, MesiM})) begin
+          fail("drain write to a line that is not E or M");
+        end
+        mesi_q[dr_write_set][dr_write_way] <= MesiM;
+        wbit_q[dr_write_set][dr_write_way] <= wbit_q[dr_write_set][dr_write_way] | dr_write_tx;
+      end
+      if (dr_data_wr_req && dr_data_wr_gnt) begin
+        mem_q[dr_data_wr_way][dr_data_wr_row] <= dr_data_wdata;
+        if (!dr_write_valid) fail("granted drain write without dr_write_valid");
+      end
+
+      // fill engine
+      for (int p = 0; p < PendSlots; p++) begin
+        if (pend[p].valid && pend[p].timer > 0) pend[p].timer--;
+      end
+      case (fill_state)
+        FillIdle: begin
+          bit picked;
+          picked = 1'b0;
+          for (int p = 0; p < PendSlots; p++) begin
+            if (!picked && pend[p].valid && pend[p].timer == 0) begin
+              int way;
+              int set;
+              set = int'(line_set(pend[p].line));
+              fill_slot <= p;
+              way = find_way(pend[p].line);
+              picked = 1'b1;
+              if (way >= 0 && mesi_q[set][way] != MesiS) fail("fill over a line that is not S");
+              if (pend[p].error) begin
+                fill_state <= FillInstall;
+                fill_way   <= 0;
+                announce_done(p);
+              end else if (way >= 0) begin
+                fill_state <= FillInstall;
+                fill_way   <= way;
+                announce_done(p);
+              end else begin
+                int invalid_way;
+                invalid_way = -1;
+                for (int k = 0; k < NumWays; k++) begin
+                  if (mesi_q[set][(set+k)%NumWays] == MesiI && invalid_way < 0) begin
+                    invalid_way = (set + k) % NumWays;
+                  end
+                end
+                if (invalid_way >= 0) begin
+                  fill_state <= FillInstall;
+                  fill_way   <= invalid_way;
+                  announce_done(p);
+                end else begin
+                  fill_state <= FillEvict;
+                  fill_way   <= $urandom_range(NumWays - 1);
+                end
+              end
+              pend[p].timer = -1;
+            end
+          end
+        end
+        FillEvict: begin
+          write_back(int'(line_set(pend[fill_slot].line)), fill_way);
+          mesi_q[line_set(pend[fill_slot].line)][fill_way] <= MesiI;
+          wbit_q[line_set(pend[fill_slot].line)][fill_way] <= 1'b0;
+          fill_state <= FillInstall;
+          announce_done(fill_slot);
+        end
+        FillInstall: begin
+          line_t line;
+          line_data_t data;
+          int set;
+          line = pend[fill_slot].line;
+          set  = int'(line_set(line));
+          data = l2_line(line);
+          if (!pend[fill_slot].error) begin
+            tag_q[set][fill_way]  <= line_tag(line);
+            mesi_q[set][fill_way] <= (fill_as_shared && !pend[fill_slot].drain) ? MesiS : MesiE;
+            wbit_q[set][fill_way] <= 1'b0;
+            for (int r = 0; r < RowsPerLine; r++) begin
+              mem_q[fill_way][{SetWidth'(set), 2'(r)}] <= data[r*RowBits+:RowBits];
+            end
+          end
+          // loads that miss in this cycle still join the fill
+          if (ld_miss_valid && ld_miss.line == line) begin
+            add_waiter();
+          end
+          for (int l = 0; l < LoadWaitSlots; l++) begin
+            if (waiter[l].valid && waiter[l].line == line) begin
+              adl_load_rsp_t rsp;
+              dw_t dw;
+              dw = data[waiter[l].dw*DwBits+:DwBits];
+              rsp.id = waiter[l].id;
+              rsp.error = pend[fill_slot].error;
+              for (int b = 0; b < DwBytes; b++) begin
+                rsp.data[b*8+:8] = waiter[l].mask[b] ? waiter[l].data[b*8+:8] : dw[b*8+:8];
+              end
+              fill_queue.push_back(rsp);
+              waiter[l].valid = 1'b0;
+              waiting_loads--;
+            end
+          end
+          pend[fill_slot].valid = 1'b0;
+          fill_state <= FillIdle;
+        end
+        default: fill_state <= FillIdle;
+      endcase
+
+      // snoop invalidate
+      if (snp_s2_valid) begin
+        write_back(int'(snp_s2_set), int'(snp_s2_way));
+        mesi_q[snp_s2_set][snp_s2_way] <= snp_pick_shared ? MesiS : MesiI;
+        wbit_q[snp_s2_set][snp_s2_way] <= 1'b0;
+      end
+
+      // transactional abort drops the written lines
+      if (tx_abort) begin
+        for (int s = 0; s < NumSets; s++) begin
+          for (int w = 0; w < NumWays; w++) begin
+            if (wbit_q[s][w]) begin
+              mesi_q[s][w] <= MesiI;
+              wbit_q[s][w] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // the completion is presented in the install cycle itself, so a drain miss that
+  // joins in that cycle meets its own completion
+  task automatic announce_done(input int slot);
+    if (pend[slot].mshr >= 0) begin
+      done_queue.push_back('{MshrIdW'(pend[slot].mshr), pend[slot].error});
+    end
+  endtask
+
+  task automatic add_waiter();
+    int slot;
+    slot = -1;
+    for (int l = 0; l < LoadWaitSlots; l++) begin
+      if (!waiter[l].valid && slot < 0) slot = l;
+    end
+    if (slot < 0) begin
+      fail("load miss without room in the load-wait pool");
+      return;
+    end
+    waiter[slot].valid = 1'b1;
+    waiter[slot].id = ld_miss.id;
+    waiter[slot].line = ld_miss.line;
+    waiter[slot].dw = ld_miss.dw;
+    waiter[slot].mask = ld_miss.overlay_mask;
+    waiter[slot].data = ld_miss.overlay_data;
+    waiting_loads++;
+  endtask
+
+  // miss requests, fill responses and completions
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ld_miss_valid && !(fill_state == FillInstall && pend[fill_slot].line == ld_miss.line))
+      begin
+        int slot;
+        slot = pend_of(ld_miss.line);
+        if (slot < 0) begin
+          slot = free_pend();
+          if (slot < 0) begin
+            fail("miss model out of pending slots");
+          end else begin
+            pend[slot] = '{
+                1'b1,
+                ld_miss.line,
+                $urandom_range(miss_latency_max, miss_latency_min),
+                -1,
+                1'b0,
+                1'b0
+            };
+          end
+        end
+        add_waiter();
+      end
+      if (dr_miss_valid && dr_miss_ready &&
+          !(fill_state == FillInstall && pend[fill_slot].line == dr_miss.line)) begin
+        int slot;
+        slot = pend_of(dr_miss.line);
+        if (slot < 0) begin
+          slot = free_pend();
+          pend[slot] = '{
+              1'b1,
+              dr_miss.line,
+              $urandom_range(miss_latency_max, miss_latency_min),
+              -1,
+              1'b0,
+              1'b0
+          };
+        end
+        if (pend[slot].mshr < 0) begin
+          pend[slot].mshr = int'(dr_miss_id);
+          mshr_used[dr_miss_id] = 1'b1;
+        end
+        pend[slot].drain = 1'b1;
+        if (error_next_fill) begin
+          pend[slot].error = 1'b1;
+          error_next_fill  = 1'b0;
+        end
+        if (dr_miss.upgrade) begin
+          if (find_way(dr_miss.line) != int'(dr_miss.way)) fail("upgrade names the wrong way");
+          if (mesi_q[line_set(dr_miss.line)][dr_miss.way] != MesiS)
+            fail("upgrade of a line not in S");
+          if ((snp_s2_valid && snp_s2_set == line_set(
+                  dr_miss.line
+              ) && snp_s2_way == dr_miss.way) ||
+                  (victim_inval_valid && victim_inval_set == line_set(
+                  dr_miss.line
+              ) && victim_inval_way == dr_miss.way)) begin
+            fail("upgrade names a way that is invalidated in the same cycle");
+          end
+        end
+      end
+
+      if (fill_rsp_valid && fill_rsp_ready) begin
+        void'(fill_queue.pop_front());
+      end
+      if (mshr_done_valid) begin
+        mshr_used[done_queue[0].id] = 1'b0;
+        void'(done_queue.pop_front());
+      end
+    end
+  end
+
+  // an entry that waits for an MSHR must leave the wait with that MSHR's completion,
+  // not with a later completion of a reused id
+  int mshr_generation[MshrCount];
+  int entry_generation[Cfg.StoreBufferEntries];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dr_miss_valid && dr_miss_ready) begin
+        entry_generation[dut.u_drain.d1_entry_q] = mshr_generation[dr_miss_id];
+      end
+      if (mshr_done_valid) mshr_generation[mshr_done_id]++;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < Cfg.StoreBufferEntries; e++) begin
+        if (int'(dut.u_sbuf.state_q[e]) == 4 &&
+            mshr_generation[dut.u_sbuf.mshr_q[e]] != entry_generation[e]) begin
+          fail($sformatf("entry %0d still waits after its MSHR completed", e));
+        end
+      end
+    end
+  end
+
+  // queue heads drive the pipe after the edge
+  always @(posedge clk) begin
+    #1;
+    fill_rsp_valid = rst_n && fill_queue.size() > 0;
+    if (fill_queue.size() > 0) fill_rsp = fill_queue[0];
+    mshr_done_valid = rst_n && done_queue.size() > 0;
+    if (done_queue.size() > 0) begin
+      mshr_done_id = done_queue[0].id;
+      mshr_done_error = done_queue[0].error;
+    end
+  end
+
+  // reference model and response checks
+  bit outstanding[LoadIds];
+  bit checked[LoadIds];
+  dw_t expected[LoadIds];
+  be_t expected_be[LoadIds];
+  longint unsigned accepted_at[LoadIds];
+  longint unsigned last_latency;
+  int responses;
+  int outstanding_count;
+  bit fill_wait_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (tx_abort) begin
+        ref_tx.delete();
+        for (int i = 0; i < LoadIds; i++) begin
+          if (outstanding[i]) checked[i] = 1'b0;
+        end
+      end
+      if (st_req_valid && st_req_ready && !tx_aborted && !tx_abort) begin
+        for (int b = 0; b < DwBytes; b++) begin
+          if (st_req.be[b]) begin
+            if (tx_active) ref_tx[64'({st_req.addr, 3'(b)})] = st_req.data[b*8+:8];
+            else ref_mem[64'({st_req.addr, 3'(b)})] = st_req.data[b*8+:8];
+          end
+        end
+      end
+      if (ld_req_valid && ld_req_ready) begin
+        if (outstanding[ld_req.id]) fail($sformatf("load id %0d reused", ld_req.id));
+        outstanding[ld_req.id] = 1'b1;
+        outstanding_count++;
+        checked[ld_req.id] = 1'b1;
+        accepted_at[ld_req.id] = cycle;
+        expected_be[ld_req.id] = ld_req.be;
+        for (int b = 0; b < DwBytes; b++) begin
+          expected[ld_req.id][b*8+:8] = ref_byte(64'({ld_req.addr, 3'(b)}));
+        end
+      end
+      if (ld_rsp_valid) begin
+        if (!outstanding[ld_rsp.id]) begin
+          fail($sformatf("response for id %0d that is not outstanding", ld_rsp.id));
+        end else begin
+          outstanding[ld_rsp.id] = 1'b0;
+          outstanding_count--;
+          responses++;
+          last_latency = cycle - accepted_at[ld_rsp.id];
+          for (int b = 0; b < DwBytes; b++) begin
+            if (checked[ld_rsp.id] && expected_be[ld_rsp.id][b] &&
+                ld_rsp.data[b*8+:8] !== expected[ld_rsp.id][b*8+:8]) begin
+              fail($sformatf(
+                   "load id %0d byte %0d: got %02x, expected %02x",
+                   ld_rsp.id,
+                   b,
+                   ld_rsp.data[b*8+:8],
+                   expected[ld_rsp.id][b*8+:8]
+                   ));
+            end
+          end
+        end
+      end
+      if (fill_rsp_valid && !fill_rsp_ready) fill_wait_seen = 1'b1;
+    end else begin
+      if (ld_req_ready || st_req_ready) fail("core port ready during reset");
+    end
+  end
+
+  // control outputs never unknown out of reset
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(
+            {ld_req_ready, st_req_ready, ld_rsp_valid, ld_tag_req, dr_tag_req,
+                             ld_data_req, dr_data_rd_req, dr_data_wr_req, ld_miss_valid,
+                             dr_miss_valid, dr_write_valid, sb_empty, tx_busy,
+                             fill_rsp_ready, dr_data_urgent}
+        )) begin
+      fail("control output unknown");
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+
+  // core driver
+  int next_id;
+  bit ld_accept_seen;
+  bit st_accept_seen;
+  longint unsigned ld_accept_cycle;
+  longint unsigned st_accept_cycle;
+
+  always @(posedge clk) begin
+    ld_accept_seen = rst_n && ld_req_valid && ld_req_ready;
+    st_accept_seen = rst_n && st_req_valid && st_req_ready;
+    if (ld_accept_seen) ld_accept_cycle = cycle;
+    if (st_accept_seen) st_accept_cycle = cycle;
+  end
+
+
+  task automatic idle_core();
+    ld_req_valid = 1'b0;
+    st_req_valid = 1'b0;
+    ld_req = '0;
+    st_req = '0;
+  endtask
+
+  function automatic int free_id();
+    for (int k = 0; k < LoadIds; k++) begin
+      int id;
+      id = (next_id + k) % LoadIds;
+      if (!outstanding[id] && !(ld_req_valid && int'(ld_req.id) == id)) begin
+        next_id = id + 1;
+        return id;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic step();
+    @(negedge clk);
+  endtask
+
+  task automatic steps(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic load(input dw_addr_t addr, input be_t be);
+    int id;
+    id = free_id();
+    while (id < 0) begin
+      step();
+      id = free_id();
+    end
+    ld_req_valid = 1'b1;
+    ld_req.id = LoadIdWidth'(id);
+    ld_req.addr = addr;
+    ld_req.be = be;
+    do begin
+      @(posedge clk);
+      #1;
+    end while (!ld_accept_seen);
+    @(negedge clk);
+    ld_req_valid = 1'b0;
+  endtask
+
+  task automatic store(input dw_addr_t addr, input be_t be, input dw_t data);
+    st_req_valid = 1'b1;
+    st_req.addr = addr;
+    st_req.be = be;
+    st_req.data = data;
+    do begin
+      @(posedge clk);
+      #1;
+    end while (!st_accept_seen);
+    @(negedge clk);
+    st_req_valid = 1'b0;
+  endtask
+
+  // a load and a store presented in the same cycle and held until both are taken
+  task automatic store_and_load(input dw_addr_t st_addr, input be_t st_be, input dw_t st_data,
+                                input dw_addr_t ld_addr, input be_t ld_be);
+    int id;
+    bit ld_done;
+    bit st_done;
+    id = free_id();
+    ld_req_valid = 1'b1;
+    ld_req.id = LoadIdWidth'(id);
+    ld_req.addr = ld_addr;
+    ld_req.be = ld_be;
+    st_req_valid = 1'b1;
+    st_req.addr = st_addr;
+    st_req.be = st_be;
+    st_req.data = st_data;
+    ld_done = 1'b0;
+    st_done = 1'b0;
+    while (!(ld_done && st_done)) begin
+      @(posedge clk);
+      #1;
+      if (ld_accept_seen) ld_done = 1'b1;
+      if (st_accept_seen) st_done = 1'b1;
+      @(negedge clk);
+      if (ld_done) ld_req_valid = 1'b0;
+      if (st_done) st_req_valid = 1'b0;
+    end
+  endtask
+
+  task automatic wait_loads(input int limit);
+    int count;
+    count = 0;
+    while (outstanding_count > 0) begin
+      step();
+      count++;
+      if (count > limit) begin
+        fail($sformatf("%0d loads still outstanding", outstanding_count));
+        return;
+      end
+    end
+  endtask
+
+  task automatic drain_all(input int limit);
+    int count;
+    drain_req = 1'b1;
+    count = 0;
+    step();
+    while (!sb_empty) begin
+      step();
+      count++;
+      if (count > limit) begin
+        fail("store buffer did not drain");
+        break;
+      end
+    end
+    drain_req = 1'b0;
+  endtask
+
+  // cache model helpers
+  task automatic reset_models();
+    for (int s = 0; s < NumSets; s++) begin
+      for (int w = 0; w < NumWays; w++) begin
+        tag_q[s][w]  = '0;
+        mesi_q[s][w] = MesiI;
+        wbit_q[s][w] = 1'b0;
+      end
+    end
+    for (int p = 0; p < PendSlots; p++) pend[p] = '{1'b0, '0, 0, -1, 1'b0, 1'b0};
+    for (int l = 0; l < LoadWaitSlots; l++) waiter[l].valid = 1'b0;
+    for (int m = 0; m < MshrCount; m++) begin
+      mshr_used[m] = 1'b0;
+      mshr_generation[m] = 0;
+    end
+    for (int i = 0; i < LoadIds; i++) begin
+      outstanding[i] = 1'b0;
+      checked[i] = 1'b0;
+    end
+    fill_queue.delete();
+    done_queue.delete();
+    waiting_loads = 0;
+    outstanding_count = 0;
+    ref_tx.delete();
+    snoop_sets.delete();
+    fill_wait_seen = 1'b0;
+  endtask
+
+  // a line becomes resident from the L2 image, written dirty lines stay in the model
+  task automatic preload(input line_t line, input adl_mesi_e state);
+    int set;
+    int way;
+    line_data_t data;
+    set = int'(line_set(line));
+    way = find_way(line);
+    // invalid ways are searched from way set mod 8, as the fill does
+    for (int k = 0; k < NumWays && way < 0; k++) begin
+      if (mesi_q[set][(set+k)%NumWays] == MesiI) way = (set + k) % NumWays;
+    end
+    if (way < 0) $fatal(1, "preload: set %0d is full", set);
+    data = l2_line(line);
+    tag_q[set][way] = line_tag(line);
+    mesi_q[set][way] = state;
+    wbit_q[set][way] = 1'b0;
+    for (int r = 0; r < RowsPerLine; r++) begin
+      mem_q[way][{SetWidth'(set), 2'(r)}] = data[r*RowBits+:RowBits];
+    end
+  endtask
+
+  task automatic default_knobs();
+    p_tag0_gnt = 1000;
+    p_tag1_gnt = 1000;
+    p_ld_gnt = 1000;
+    p_dr_rd_gnt = 1000;
+    p_dr_wr_gnt = 1000;
+    p_miss_ready = 1000;
+    p_snoop = 0;
+    miss_latency_min = 4;
+    miss_latency_max = 8;
+    force_ld_deny = 1'b0;
+    force_dr_deny = 1'b0;
+    error_next_fill = 1'b0;
+    fill_as_shared = 1'b0;
+  endtask
+
+  task automatic start_test(input string name);
+    $display("[%0d] test %s", cycle, name);
+    idle_core();
+    tx_active  = 1'b0;
+    tx_aborted = 1'b0;
+    tx_abort   = 1'b0;
+    drain_req  = 1'b0;
+    default_knobs();
+    rst_n = 1'b0;
+    steps(3);
+    reset_models();
+    l2_mem.delete();
+    ref_mem.delete();
+    steps(1);
+    rst_n = 1'b1;
+    step();
+    clear_counters();
+    responses = 0;
+  endtask
+
+  task automatic end_test(input int limit);
+    wait_loads(limit);
+    drain_all(limit);
+    steps(4);
+    check_memory();
+  endtask
+
+  // every byte the reference knows must be in the cache or in the L2 image
+  task automatic check_memory();
+    foreach (ref_mem[addr]) begin
+      line_t line;
+      int way;
+      line_data_t data;
+      logic [5:0] offset;
+      line = line_t'(addr >> 6);
+      offset = addr[5:0];
+      way = find_way(line);
+      data = way >= 0 ? cache_line(way, line) : l2_line(line);
+      if (data[offset*8+:8] !== ref_mem[addr]) begin
+        fail($sformatf(
+             "memory byte %011x: %02x, expected %02x", addr, data[offset*8+:8], ref_mem[addr]));
+      end
+    end
+  endtask
+
+  function automatic dw_addr_t dw_of(input line_t line, input int dw);
+    return {line, DwSelWidth'(dw)};
+  endfunction
+
+  function automatic line_t make_line(input int tag, input int set);
+    return {TagWidth'(tag), SetWidth'(set)};
+  endfunction
+
+  // directed tests
+  task automatic test_hit_latency();
+    line_t line;
+    start_test("hit latency and throughput");
+    line = make_line(5, 3);
+    preload(line, MesiE);
+    step();
+    load(dw_of(line, 2), 8'hff);
+    wait_loads(20);
+    if (last_latency != 3) fail($sformatf("hit load-to-use %0d cycles", last_latency));
+    // one load a cycle on hits
+    begin
+      longint unsigned start;
+      int issued;
+      start  = cycle;
+      issued = 0;
+      for (int i = 0; i < 32; i++) begin
+        ld_req_valid = 1'b1;
+        ld_req.id = LoadIdWidth'(free_id());
+        ld_req.addr = dw_of(line, i % 8);
+        ld_req.be = 8'hff;
+        @(posedge clk);
+        #1;
+        if (!ld_accept_seen) fail("hit stream stalled");
+        @(negedge clk);
+      end
+      ld_req_valid = 1'b0;
+      wait_loads(20);
+      if (cycle - start > 32 + 4) fail($sformatf("32 hits took %0d cycles", cycle - start));
+    end
+    if (n_ld_miss != 0) fail("hit stream missed");
+    end_test(200);
+  endtask
+
+  task automatic test_merge();
+    line_t line;
+    start_test("store-buffer merging");
+    line = make_line(7, 9);
+    preload(line, MesiE);
+    step();
+    // three stores into one row, one partial overwrite
+    store(dw_of(line, 0), 8'h0f, 64'h1111_1111_1111_1111);
+    store(dw_of(line, 0), 8'hf1, 64'h2222_2222_2222_2222);
+    store(dw_of(line, 1), 8'hff, 64'h3333_3333_3333_3333);
+    drain_all(40);
+    if (n_dr_write != 1) fail($sformatf("merged row drained with %0d writes", n_dr_write));
+    if (n_dr_read != 0) fail("full row was read before its write");
+    // a partial row needs its read
+    clear_counters();
+    store(dw_of(line, 4), 8'h3c, 64'h4444_4444_4444_4444);
+    store(dw_of(line, 5), 8'h01, 64'h5555_5555_5555_5555);
+    drain_all(40);
+    if (n_dr_write != 1 || n_dr_read != 1) begin
+      fail($sformatf("partial row: %0d writes, %0d reads", n_dr_write, n_dr_read));
+    end
+    load(dw_of(line, 0), 8'hff);
+    load(dw_of(line, 1), 8'hff);
+    load(dw_of(line, 4), 8'hff);
+    load(dw_of(line, 5), 8'hff);
+    end_test(200);
+  endtask
+
+  task automatic test_forwarding();
+    line_t line;
+    int reads;
+    start_test("forwarding with byte overlay");
+    line = make_line(2, 17);
+    preload(line, MesiM);
+    step();
+    // overlay of two bytes on the cached doubleword
+    store(dw_of(line, 3), 8'h0c, 64'haaaa_bbbb_cccc_dddd);
+    load(dw_of(line, 3), 8'hff);
+    wait_loads(20);
+    if (n_ld_read != 1) fail("partial overlay did not read the row");
+    // every byte from the buffer reads no macro
+    store(dw_of(line, 3), 8'hff, 64'h0123_4567_89ab_cdef);
+    reads = n_ld_req_cycles;
+    load(dw_of(line, 3), 8'hf0);
+    wait_loads(20);
+    if (n_ld_req_cycles != reads) fail("fully forwarded load enabled a data macro");
+    // the youngest of two entries of one row wins
+    force_dr_deny = 1'b1;
+    p_tag1_gnt = 0;
+    store(dw_of(line, 6), 8'h01, 64'h0000_0000_0000_0011);
+    drain_req = 1'b1;
+    steps(3);
+    drain_req = 1'b0;
+    store(dw_of(line, 6), 8'h03, 64'h0000_0000_0000_2222);
+    load(dw_of(line, 6), 8'hff);
+    wait_loads(20);
+    // a load of a line that is not resident takes its overlay to the miss unit
+    store(dw_of(make_line(3, 17), 1), 8'h81, 64'h7700_0000_0000_0066);
+    load(dw_of(make_line(3, 17), 1), 8'hff);
+    steps(2);
+    force_dr_deny = 1'b0;
+    p_tag1_gnt = 1000;
+    end_test(200);
+    if (n_fill_rsp != 1) fail("miss with overlay was not answered by the fill");
+  endtask
+
+  task automatic test_same_cycle();
+    line_t line;
+    start_test("store and load in the same cycle");
+    line = make_line(1, 40);
+    preload(line, MesiE);
+    step();
+    store_and_load(dw_of(line, 2), 8'h3c, 64'hdead_beef_cafe_f00d, dw_of(line, 2), 8'hff);
+    store_and_load(dw_of(line, 2), 8'hff, 64'h1234_5678_9abc_def0, dw_of(line, 2), 8'h0f);
+    // not resident: the overlay rides with the miss
+    store_and_load(dw_of(make_line(9, 40), 5), 8'h01, 64'h0000_0000_0000_00ee, dw_of(
+                   make_line(9, 40), 5), 8'hff);
+    end_test(200);
+  endtask
+
+  task automatic expect_drain_start(input longint unsigned earliest, input longint unsigned latest,
+                                    input string what);
+    while (first_dr_tag < 0 && cycle <= latest + 2) step();
+    if (first_dr_tag < 0 || longint'(earliest) > first_dr_tag || first_dr_tag > longint'(latest))
+    begin
+      fail($sformatf(
+           "%s: drain started at %0d, expected %0d to %0d", what, first_dr_tag, earliest, latest));
+    end
+  endtask
+
+  task automatic test_lazy_drain();
+    line_t line;
+    start_test("lazy drain rules");
+    line = make_line(4, 22);
+    preload(line, MesiE);
+    step();
+    // one partial store waits eight cycles
+    clear_counters();
+    store(dw_of(line, 0), 8'h01, 64'h5a);
+    expect_drain_start(st_accept_cycle + 9, st_accept_cycle + 11, "aged entry");
+    drain_all(40);
+    // a full row goes at once
+    clear_counters();
+    store(dw_of(line, 2), 8'hff, 64'h1);
+    store(dw_of(line, 3), 8'hff, 64'h2);
+    expect_drain_start(st_accept_cycle + 1, st_accept_cycle + 3, "full row");
+    drain_all(40);
+    // three partial rows wait, the fourth entry starts the drain
+    clear_counters();
+    store(dw_of(line, 0), 8'h02, 64'h300);
+    store(dw_of(line, 2), 8'h02, 64'h300);
+    store(dw_of(line, 4), 8'h02, 64'h300);
+    steps(3);
+    if (first_dr_tag >= 0) fail("three partial entries drained early");
+    store(dw_of(line, 6), 8'h02, 64'h300);
+    expect_drain_start(st_accept_cycle + 1, st_accept_cycle + 3, "four entries");
+    drain_all(40);
+    // drain request
+    clear_counters();
+    store(dw_of(line, 1), 8'h10, 64'h77_0000_0000);
+    steps(2);
+    if (first_dr_tag >= 0) fail("single partial entry drained early");
+    drain_req = 1'b1;
+    begin
+      longint unsigned raised;
+      raised = cycle;
+      expect_drain_start(raised, raised + 3, "drain request");
+    end
+    drain_req = 1'b0;
+    end_test(200);
+  endtask
+
+  // a load that replays from C1 must not see a younger store
+  task automatic test_replay();
+    line_t line;
+    dw_addr_t addr;
+    start_test("replayed load and a younger store");
+    line = make_line(6, 30);
+    preload(line, MesiE);
+    step();
+    addr = dw_of(line, 0);
+
+    // load held in C1, younger store to the same bytes is asked to drain at once
+    force_ld_deny = 1'b1;
+    load(addr, 8'hff);
+    drain_req = 1'b1;
+    store(addr, 8'h0f, 64'h0000_0000_9999_9999);
+    steps(12);
+    if (n_dr_write != 0) fail("younger store drained while the older load waited");
+    force_ld_deny = 1'b0;
+    wait_loads(20);
+    drain_all(40);
+    if (n_dr_write != 1) fail("younger store never drained");
+
+    // an older store in an open entry, the younger one merges into it
+    clear_counters();
+    drain_req = 1'b0;
+    store(dw_of(line, 1), 8'h03, 64'h0000_0000_0000_1212);
+    force_ld_deny = 1'b1;
+    load(dw_of(line, 1), 8'hff);
+    store(dw_of(line, 1), 8'h0c, 64'h0000_0000_3434_0000);
+    drain_req = 1'b1;
+    steps(12);
+    if (n_dr_write != 0) fail("merged entry drained while the older load waited");
+    force_ld_deny = 1'b0;
+    wait_loads(20);
+    drain_all(40);
+
+    // second load waits in the holding register behind the replaying one
+    clear_counters();
+    drain_req = 1'b0;
+    force_ld_deny = 1'b1;
+    load(dw_of(line, 2), 8'hff);
+    load(dw_of(line, 4), 8'hff);
+    store(dw_of(line, 4), 8'hff, 64'h5656_5656_5656_5656);
+    store(dw_of(line, 5), 8'hff, 64'h7878_7878_7878_7878);
+    steps(12);
+    if (n_dr_write != 0) fail("younger full row drained under a held load");
+    force_ld_deny = 1'b0;
+    wait_loads(20);
+    drain_all(40);
+
+    // the held load found an older open entry, and a younger store merges into it
+    clear_counters();
+    store(dw_of(line, 6), 8'h01, 64'h0000_0000_0000_00ab);
+    force_ld_deny = 1'b1;
+    load(dw_of(line, 2), 8'hff);
+    load(dw_of(line, 6), 8'hff);
+    store(dw_of(line, 6), 8'hfe, 64'h1111_1111_1111_1100);
+    steps(12);
+    force_ld_deny = 1'b0;
+    wait_loads(20);
+    end_test(200);
+  endtask
+
+  task automatic test_fill_priority();
+    line_t hit_line;
+    line_t miss_line;
+    start_test("fill responses ahead of the pipe");
+    hit_line  = make_line(8, 50);
+    miss_line = make_line(9, 51);
+    preload(hit_line, MesiE);
+    miss_latency_min = 6;
+    miss_latency_max = 6;
+    step();
+    load(dw_of(miss_line, 1), 8'hff);
+    load(dw_of(miss_line, 2), 8'h0f);
+    for (int i = 0; i < 30; i++) begin
+      ld_req_valid = 1'b1;
+      ld_req.id = LoadIdWidth'(free_id());
+      ld_req.addr = dw_of(hit_line, i % 8);
+      ld_req.be = 8'hff;
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!ld_accept_seen);
+      @(negedge clk);
+    end
+    ld_req_valid = 1'b0;
+    end_test(200);
+    if (n_fill_rsp != 2) fail($sformatf("%0d fill responses", n_fill_rsp));
+    if (!fill_wait_seen) fail("the fill never met a busy response slot");
+  endtask
+
+  task automatic test_snoop_kill();
+    line_t line;
+    int misses;
+    start_test("snoop in S2 turns a C1 hit into a miss");
+    line = make_line(10, 12);
+    preload(line, MesiM);
+    snoop_sets.push_back(SetWidth'(12));
+    step();
+    ld_req_valid = 1'b1;
+    ld_req.id = LoadIdWidth'(free_id());
+    ld_req.addr = dw_of(line, 0);
+    ld_req.be = 8'hff;
+    @(posedge clk);
+    #1;
+    if (!ld_accept_seen) fail("load not taken");
+    @(negedge clk);
+    ld_req_valid = 1'b0;
+    // the load is in C1 now
+    misses = n_ld_miss;
+    force snp_pick_shared = 1'b0;
+    force snp_s2_valid = 1'b1;
+    force snp_s2_set = SetWidth'(12);
+    force snp_s2_way = WayWidth'(find_way(line));
+    @(posedge clk);
+    #1;
+    release snp_s2_valid;
+    release snp_s2_set;
+    release snp_s2_way;
+    release snp_pick_shared;
+    if (n_ld_miss != misses + 1) fail("load hit a line that the snoop changed");
+    snoop_sets.delete();
+    end_test(200);
+  endtask
+
+  task automatic test_fill_error();
+    line_t line;
+    line_data_t l2_before;
+    start_test("drain miss with a fill error drops the stores");
+    line = make_line(11, 33);
+    l2_before = l2_line(line);
+    error_next_fill = 1'b1;
+    store(dw_of(line, 0), 8'hff, 64'h1);
+    drain_req = 1'b1;
+    for (int i = 0; i < 60 && !sb_empty; i++) step();
+    drain_req = 1'b0;
+    if (!sb_empty) fail("errored entry was not dropped");
+    if (n_dr_write != 0) fail("errored entry was written");
+    // the dropped store must not reach memory, so the reference forgets it
+    ref_mem.delete();
+    load(dw_of(line, 0), 8'hff);
+    end_test(200);
+    if (l2_line(line) !== l2_before) fail("L2 image changed");
+  endtask
+
+  task automatic test_abort();
+    line_t line;
+    start_test("transactional abort empties the buffer");
+    line = make_line(12, 44);
+    preload(line, MesiE);
+    preload(make_line(13, 44), MesiE);
+    step();
+    tx_active = 1'b1;
+    store(dw_of(line, 0), 8'hff, 64'h1111);
+    store(dw_of(line, 1), 8'hff, 64'h2222);
+    drain_all(40);
+    if (!wbit_q[44][find_way(line)]) fail("transactional drain did not set W");
+    store(dw_of(line, 2), 8'h0f, 64'h3333);
+    store(dw_of(make_line(13, 44), 2), 8'h0f, 64'h3333);
+    store(dw_of(make_line(13, 44), 4), 8'hf0, 64'h4444_0000_0000);
+    if (!tx_busy) fail("transactional stores not reported busy");
+    load(dw_of(line, 0), 8'hff);
+    wait_loads(20);
+    // a load of the written line replays in C1 across the abort
+    clear_counters();
+    force_ld_deny = 1'b1;
+    load(dw_of(line, 1), 8'hff);
+    drain_req = 1'b1;
+    step();
+    tx_abort = 1'b1;
+    step();
+    tx_abort   = 1'b0;
+    tx_active  = 1'b0;
+    tx_aborted = 1'b1;
+    drain_req  = 1'b0;
+    if (!sb_empty) fail("abort left entries or drains");
+    if (tx_busy) fail("busy after the abort");
+    steps(2);
+    force_ld_deny = 1'b0;
+    wait_loads(20);
+    if (n_ld_miss != 1) fail("load of the aborted line did not miss");
+    if (n_dr_write != 0) fail("drain wrote in or after the abort cycle");
+    store(dw_of(line, 3), 8'hff, 64'h5555);
+    steps(12);
+    if (!sb_empty || n_dr_write != 0) fail("store taken while aborted");
+    tx_aborted = 1'b0;
+    load(dw_of(line, 0), 8'hff);
+    load(dw_of(make_line(13, 44), 2), 8'hff);
+    end_test(200);
+  endtask
+
+  task automatic test_urgency();
+    line_t line;
+    line_t other;
+    longint unsigned start;
+    start_test("drain urgency");
+    line  = make_line(14, 20);
+    other = make_line(15, 20);
+    preload(line, MesiE);
+    preload(other, MesiE);
+    step();
+    // a hit stream holds the way of a partial drain, which must win after two losses
+    store(dw_of(line, 6), 8'h01, 64'h99);
+    drain_req = 1'b1;
+    start = cycle;
+    for (int i = 0; i < 24; i++) begin
+      ld_req_valid = 1'b1;
+      ld_req.id = LoadIdWidth'(free_id());
+      ld_req.addr = dw_of(line, i % 6);
+      ld_req.be = 8'hff;
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!ld_accept_seen);
+      @(negedge clk);
+    end
+    ld_req_valid = 1'b0;
+    drain_req = 1'b0;
+    if (drain_writes.size() == 0 || drain_writes[0].cycle > start + 10) begin
+      fail("drain starved behind a hit stream");
+    end
+    wait_loads(20);
+    // six occupied entries make the first drain request urgent
+    clear_counters();
+    p_tag1_gnt = 0;
+    for (int r = 0; r < 4; r++) store(dw_of(line, 2 * r), 8'h02, 64'h1100);
+    for (int r = 0; r < 2; r++) store(dw_of(other, 2 * r), 8'h02, 64'h2200);
+    steps(2);
+    p_tag1_gnt = 1000;
+    while (!dr_data_rd_req) step();
+    if (!dr_data_urgent) fail("drain with six entries occupied was not urgent");
+    end_test(200);
+  endtask
+
+  // copy stream: one load and one full store a cycle, the stores drain in whole rows
+  task automatic test_stream();
+    int both;
+    int cycles;
+    start_test("one load and one store a cycle");
+    for (int l = 0; l < 4; l++) begin
+      preload(make_line(20, 1 + l), MesiE);
+      preload(make_line(21, 8 + l), MesiM);
+    end
+    step();
+    both   = 0;
+    cycles = 256;
+    for (int i = 0; i < cycles; i++) begin
+      ld_req_valid = 1'b1;
+      ld_req.id = LoadIdWidth'(free_id());
+      ld_req.addr = dw_of(make_line(20, 1 + (i / 8) % 4), i % 8);
+      ld_req.be = 8'hff;
+      st_req_valid = 1'b1;
+      st_req.addr = dw_of(make_line(21, 8 + (i / 8) % 4), i % 8);
+      st_req.be = 8'hff;
+      st_req.data = {32'(i), 32'hc0de_0000};
+      @(posedge clk);
+      #1;
+      if (ld_accept_seen && st_accept_seen) both++;
+      @(negedge clk);
+      if (!ld_accept_seen || !st_accept_seen) begin
+        // retry the same pair
+        if (ld_accept_seen) ld_req_valid = 1'b0;
+        if (st_accept_seen) st_req_valid = 1'b0;
+        while (ld_req_valid || st_req_valid) begin
+          @(posedge clk);
+          #1;
+          @(negedge clk);
+          if (ld_accept_seen) ld_req_valid = 1'b0;
+          if (st_accept_seen) st_req_valid = 1'b0;
+        end
+      end
+    end
+    idle_core();
+    drain_all(40);
+    $display(
+        "[%0d] stream: %0d of %0d cycles took a load and a store, %0d row writes, %0d row reads",
+        cycle, both, cycles, n_dr_write, n_dr_read);
+    if (both < cycles - 4) fail("copy stream did not sustain one load and one store a cycle");
+    end_test(200);
+  endtask
+
+  // random traffic over a few sets with every source of contention
+  task automatic test_random(input int cycles, input bit with_reset);
+    line_t lines[$];
+    int snooped[4];
+    start_test(with_reset ? "random traffic with a reset" : "random traffic");
+    snooped = '{5, 6, 37, 63};
+    for (int s = 0; s < 4; s++) begin
+      for (int t = 0; t < 10; t++) lines.push_back(make_line(t * 3 + 1, snooped[s]));
+      snoop_sets.push_back(SetWidth'(snooped[s]));
+    end
+    // about half of the lines start resident, at most six per set
+    foreach (lines[i]) begin
+      if ($urandom_range(1) == 1 && i % 10 < 6) begin
+        preload(lines[i], $urandom_range(1) == 1 ? MesiE : MesiS);
+      end
+    end
+    p_tag0_gnt = 900;
+    p_tag1_gnt = 800;
+    p_ld_gnt = 800;
+    p_dr_rd_gnt = 700;
+    p_dr_wr_gnt = 700;
+    p_miss_ready = 800;
+    p_snoop = 20;
+    miss_latency_min = 3;
+    miss_latency_max = 30;
+    fill_as_shared = 1'b1;
+    step();
+    for (int c = 0; c < cycles; c++) begin
+      line_t line;
+      int dw;
+      if (with_reset && c == cycles / 2) begin
+        idle_core();
+        rst_n = 1'b0;
+        steps(2);
+        reset_models();
+        for (int s = 0; s < 4; s++) snoop_sets.push_back(SetWidth'(snooped[s]));
+        // the reset discarded the cache, so the L2 image is the truth again
+        ref_mem.delete();
+        foreach (l2_mem[l]) begin
+          for (int b = 0; b < LineBytes; b++) ref_mem[64'({l, 6'(b)})] = l2_mem[l][b*8+:8];
+        end
+        steps(1);
+        rst_n = 1'b1;
+        // present a load and a store in the first cycle out of reset
+        ld_req_valid = 1'b1;
+        ld_req.id = 0;
+        ld_req.addr = dw_of(lines[0], 0);
+        ld_req.be = 8'hff;
+        st_req_valid = 1'b1;
+        st_req.addr = dw_of(lines[0], 0);
+        st_req.be = 8'h01;
+        st_req.data = 64'h42;
+        @(posedge clk);
+        #1;
+        if (ld_accept_seen || st_accept_seen) fail("port accepted in the reset release cycle");
+        @(posedge clk);
+        #1;
+        if (!ld_accept_seen || !st_accept_seen) fail("first cycle with ready did not accept");
+        @(negedge clk);
+        idle_core();
+      end
+      // retire accepted requests, then present new ones
+      if (ld_req_valid && ld_accept_seen) ld_req_valid = 1'b0;
+      if (st_req_valid && st_accept_seen) st_req_valid = 1'b0;
+      if (!ld_req_valid && $urandom_range(99) < 55) begin
+        int id;
+        id = free_id();
+        if (id >= 0) begin
+          line = lines[$urandom_range(lines.size()-1)];
+          dw = $urandom_range(7);
+          ld_req_valid = 1'b1;
+          ld_req.id = LoadIdWidth'(id);
+          ld_req.addr = dw_of(line, dw);
+          ld_req.be = $urandom_range(3) == 0 ? 8'hff : be_t'($urandom_range(255, 1));
+        end
+      end
+      if (!st_req_valid && $urandom_range(99) < 45) begin
+        // stores favour the rows that loads use, to meet them in the buffer
+        if (ld_req_valid && $urandom_range(2) == 0) begin
+          st_req.addr = ld_req.addr;
+        end else begin
+          line = lines[$urandom_range(lines.size()-1)];
+          st_req.addr = dw_of(line, $urandom_range(7));
+        end
+        st_req_valid = 1'b1;
+        st_req.be = $urandom_range(3) == 0 ? 8'hff : be_t'($urandom_range(255, 1));
+        st_req.data = {$urandom(), $urandom()};
+      end
+      drain_req = $urandom_range(99) < 3;
+      force_ld_deny = $urandom_range(99) < 5;
+      @(posedge clk);
+      #1;
+      @(negedge clk);
+    end
+    idle_core();
+    drain_req = 1'b0;
+    force_ld_deny = 1'b0;
+    p_snoop = 0;
+    end_test(2000);
+    $display(
+        "[%0d] random: %0d responses, %0d drain writes, %0d load misses, %0d drain misses, %0d joins on completion",
+        cycle, responses, n_dr_write, n_ld_miss, n_dr_miss, n_join_on_done);
+    if (responses < cycles / 4 || n_dr_write < cycles / 20 || n_ld_miss < 20 || n_dr_miss < 20) begin
+      fail("random traffic did not exercise the pipe");
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int random_cycles;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("random_cycles=%d", random_cycles)) random_cycles = 20000;
+    void'($urandom(seed));
+    errors = 0;
+    next_id = 0;
+    responses = 0;
+    idle_core();
+    test_hit_latency();
+    test_merge();
+    test_forwarding();
+    test_same_cycle();
+    test_lazy_drain();
+    test_replay();
+    test_fill_priority();
+    test_snoop_kill();
+    test_fill_error();
+    test_abort();
+    test_urgency();
+    test_stream();
+    test_random(random_cycles, 1'b0);
+    test_random(random_cycles, 1'b1);
+    if (errors != 0) $fatal(1, "tb_pipe failed with %0d errors", errors);
+    $display("TEST PASSED: tb_pipe");
+    $finish;
+  end
+
+  // the watchdog counts cycles, so a hang fails the test
+  initial begin
+    longint unsigned limit;
+    if (!$value$plusargs("watchdog=%d", limit)) limit = 64'(WatchdogCycles);
+    wait (cycle >= limit);
+    $fatal(1, "tb_pipe: watchdog at cycle %0d", cycle);
+  end
+
+endmodule
