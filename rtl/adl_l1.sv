@@ -227,6 +227,7 @@ module adl_l1
   logic                     snp_s2_valid;
   logic [SetWidth-1:0]      snp_s2_set;
   logic [WayWidth-1:0]      snp_s2_way;
+  logic                     snp_s2_inval;
 
   // snoop and miss
   logic [LineAddrWidth-1:0] snp_miss_line;
@@ -370,6 +371,7 @@ module adl_l1
     .snp_s2_valid_i     (snp_s2_valid),
     .snp_s2_set_i       (snp_s2_set),
     .snp_s2_way_i       (snp_s2_way),
+    .snp_s2_inval_i     (snp_s2_inval),
     .victim_inval_valid_i (victim_inval_valid),
     .victim_inval_set_i (victim_inval_set),
     .victim_inval_way_i (victim_inval_way),
@@ -606,6 +608,7 @@ module adl_l1
     .snp_s2_valid_o       (snp_s2_valid),
     .snp_s2_set_o         (snp_s2_set),
     .snp_s2_way_o         (snp_s2_way),
+    .snp_s2_inval_o       (snp_s2_inval),
     .snp_miss_line_o      (snp_miss_line),
     .snp_wb_hit_i         (snp_wb_hit),
     .snp_wb_id_i          (snp_wb_id),

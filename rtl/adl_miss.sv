@@ -186,6 +186,20 @@ module adl_miss
   assign ack_valid = ack_valid_i;
   assign ack_id    = ack_i.id[WbIdW-1:0];
 
+  // misses also match the entry taken by a victim in this cycle, because a
+  // load can miss on the victim line in the cycle it is invalidated
+  logic [WbNum-1:0]                    wb_match_valid;
+  logic [WbNum-1:0][LineAddrWidth-1:0] wb_match_line;
+
+  always_comb begin
+    wb_match_valid = wb_unacked;
+    wb_match_line  = wb_line;
+    if (wb_alloc_valid) begin
+      wb_match_valid[wb_alloc_idx] = 1'b1;
+      wb_match_line[wb_alloc_idx]  = wb_alloc_line;
+    end
+  end
+
   adl_miss_mshr #(
       .Cfg        (Cfg),
       .PendEntries(PendEntries)
@@ -207,8 +221,8 @@ module adl_miss
       .dr_block_i      (dr_block),
       .dr_miss_ready_o (dr_miss_ready_o),
       .dr_miss_id_o    (dr_miss_id_o),
-      .wb_unacked_i    (wb_unacked),
-      .wb_line_i       (wb_line),
+      .wb_unacked_i    (wb_match_valid),
+      .wb_line_i       (wb_match_line),
       .ack_valid_i     (ack_valid),
       .ack_id_i        (ack_id),
       .req_sent_valid_i(mshr_req_sent_valid),

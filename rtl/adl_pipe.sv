@@ -93,6 +93,7 @@ module adl_pipe
     input  logic                     snp_s2_valid_i,
     input  logic [     SetWidth-1:0] snp_s2_set_i,
     input  logic [     WayWidth-1:0] snp_s2_way_i,
+    input  logic                     snp_s2_inval_i,
 
     // victim invalidate
     input logic                victim_inval_valid_i,
@@ -186,9 +187,9 @@ module adl_pipe
       .ld_c1_line_o        (ld_c1_line_o),
       .ld_c2_tx_valid_o    (ld_c2_tx_valid_o),
       .ld_c2_line_o        (ld_c2_line_o),
-      .snp_s2_valid_i      (snp_s2_valid_i),
       .snp_s2_set_i        (snp_s2_set_i),
       .snp_s2_way_i        (snp_s2_way_i),
+      .snp_s2_inval_i      (snp_s2_inval_i),
       .victim_inval_valid_i(victim_inval_valid_i),
       .victim_inval_set_i  (victim_inval_set_i),
       .victim_inval_way_i  (victim_inval_way_i),

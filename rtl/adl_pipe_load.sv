@@ -53,9 +53,9 @@ module adl_pipe_load
     output logic [LineAddrWidth-1:0] ld_c1_line_o,
     output logic                     ld_c2_tx_valid_o,
     output logic [LineAddrWidth-1:0] ld_c2_line_o,
-    input  logic                     snp_s2_valid_i,
     input  logic [     SetWidth-1:0] snp_s2_set_i,
     input  logic [     WayWidth-1:0] snp_s2_way_i,
+    input  logic                     snp_s2_inval_i,
 
     // victim invalidate
     input logic                victim_inval_valid_i,
@@ -174,11 +174,11 @@ module adl_pipe_load
   assign c1_way_hot = c1_first_q ? ld_tag_hit_way_i : c1_way_q;
   assign c1_way_alive = c1_first_q || line_state_i[c1_set][way_index(c1_way_q)].mesi != MesiI;
 
-  // a line that the snoop in S2 or a victim invalidate changes this cycle counts as a miss
+  // a line that the snoop in S2 or a victim invalidate removes this cycle counts as a miss
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
       c1_kill_hot[w] =
-          (snp_s2_valid_i && snp_s2_set_i == c1_set && snp_s2_way_i == WayWidth'(w)) ||
+          (snp_s2_inval_i && snp_s2_set_i == c1_set && snp_s2_way_i == WayWidth'(w)) ||
           (victim_inval_valid_i && victim_inval_set_i == c1_set &&
            victim_inval_way_i == WayWidth'(w));
     end

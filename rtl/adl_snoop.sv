@@ -55,6 +55,7 @@ module adl_snoop
     output logic                     snp_s2_valid_o,
     output logic [     SetWidth-1:0] snp_s2_set_o,
     output logic [     WayWidth-1:0] snp_s2_way_o,
+    output logic                     snp_s2_inval_o,
 
     // miss unit
     output logic     [       LineAddrWidth-1:0] snp_miss_line_o,
@@ -308,6 +309,7 @@ module adl_snoop
   assign snp_s2_valid_o     = s2_update_q;
   assign snp_s2_set_o       = s2_set_q;
   assign snp_s2_way_o       = s2_way_q;
+  assign snp_s2_inval_o     = s2_update_q && (s2_state_q == MesiI);
 
   assign conflict_valid_o   = s2_conflict_q;
   assign conflict_cause_o   = s2_cause_q;

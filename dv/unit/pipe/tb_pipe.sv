@@ -120,6 +120,7 @@ module tb_pipe;
   logic                                                  snp_s2_valid;
   logic            [          SetWidth-1:0]              snp_s2_set;
   logic            [          WayWidth-1:0]              snp_s2_way;
+  logic                                                  snp_s2_inval;
   logic                                                  victim_inval_valid;
   logic            [          SetWidth-1:0]              victim_inval_set;
   logic            [          WayWidth-1:0]              victim_inval_way;
@@ -208,6 +209,7 @@ module tb_pipe;
       .snp_s2_valid_i      (snp_s2_valid),
       .snp_s2_set_i        (snp_s2_set),
       .snp_s2_way_i        (snp_s2_way),
+      .snp_s2_inval_i      (snp_s2_inval),
       .victim_inval_valid_i(victim_inval_valid),
       .victim_inval_set_i  (victim_inval_set),
       .victim_inval_way_i  (victim_inval_way),
@@ -411,10 +413,10 @@ module tb_pipe;
         fail("drain read of a way that does not own its line");
       end
       if (ld_touch_valid &&
-          ((snp_s2_valid && snp_s2_set == ld_touch_set && snp_s2_way == ld_touch_way) ||
+          ((snp_s2_inval && snp_s2_set == ld_touch_set && snp_s2_way == ld_touch_way) ||
            (victim_inval_valid && victim_inval_set == ld_touch_set &&
             victim_inval_way == ld_touch_way))) begin
-        fail("load hit on a line that is removed or downgraded in the same cycle");
+        fail("load hit on a line that is removed in the same cycle");
       end
       if (dr_write_valid && tag_q[dr_write_set][dr_write_way] != line_tag(dr_d2_line)) begin
         fail("drain write to a way that holds another line");
@@ -497,6 +499,7 @@ module tb_pipe;
   ) == snp_pick_set && fill_way == int'(snp_pick_way));
   assign snp_s2_set = snp_pick_set;
   assign snp_s2_way = snp_pick_way;
+  assign snp_s2_inval = snp_s2_valid && !snp_pick_shared;
 
   assign victim_inval_valid = fill_state == FillEvict;
   assign victim_inval_set = line_set(pend[fill_slot].line);

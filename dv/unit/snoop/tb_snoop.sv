@@ -57,6 +57,7 @@ module tb_snoop;
   logic                                                  snp_s2_valid;
   logic            [          SetWidth-1:0]              snp_s2_set;
   logic            [          WayWidth-1:0]              snp_s2_way;
+  logic                                                  snp_s2_inval;
   line_t                                                 snp_miss_line;
   logic                                                  snp_wb_hit;
   logic            [             WbIdW-1:0]              snp_wb_id;
@@ -118,6 +119,7 @@ module tb_snoop;
       .snp_s2_valid_o    (snp_s2_valid),
       .snp_s2_set_o      (snp_s2_set),
       .snp_s2_way_o      (snp_s2_way),
+      .snp_s2_inval_o    (snp_s2_inval),
       .snp_miss_line_o   (snp_miss_line),
       .snp_wb_hit_i      (snp_wb_hit),
       .snp_wb_id_i       (snp_wb_id),
