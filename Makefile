@@ -14,7 +14,7 @@ MACRO_LIBS := $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
 ICG_LIB := $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
 
 TEST_TIMEOUT ?= 600
-MODEL_TIMEOUT ?= 600
+MODEL_TIMEOUT ?= 300
 TESTS ?=
 
 SLANG_FLAGS := -Wextra -Werror --error-limit 0 -q
@@ -212,7 +212,7 @@ model:
 	for model in $$models; do \
 	  name=$$(basename $$model .m); \
 	  echo "model: $$name"; \
-	  if ! rumur --output build/model/$$name.c $$model > build/model/$$name.rumur.log 2>&1; then \
+	  if ! rumur --deadlock-detection stuttering --output build/model/$$name.c $$model > build/model/$$name.rumur.log 2>&1; then \
 	    cat build/model/$$name.rumur.log; echo "model: $$name does not translate"; status=1; continue; \
 	  fi; \
 	  if ! gcc -std=c11 -O2 -mcx16 -o build/model/$$name build/model/$$name.c -lpthread \
