@@ -1,0 +1,8 @@
++incdir+dv/tests
+dv/tb/tb_pkg.sv
+dv/tb/tb_model_pkg.sv
+dv/tb/tb_core.sv
+dv/tb/tb_home.sv
+dv/tb/tb_peer.sv
+dv/tb/tb_apb.sv
+dv/tb/tb_top.sv
