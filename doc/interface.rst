@@ -766,9 +766,10 @@ Fills and errors
 ----------------
 
 A fill is installed into the way chosen for it. Waiting loads are answered
-from the fill, and waiting stores are written afterwards. COMP_ACK of a fill
-that has waiting stores is sent only after those stores are in the line, so a
-snoop that follows the fill finds them there.
+from the fill, and waiting stores are written afterwards. When the fill grants
+E, its COMP_ACK is sent only after those stores are in the line, so a snoop
+that follows the fill finds them there. A fill that grants S leaves the
+stores to issue their own RD_UNIQUE.
 
 A fill with ``error`` set installs nothing. The loads waiting on it are
 answered with ``error``. The stores waiting on it are dropped and counted in
@@ -824,7 +825,8 @@ testbench must accept both.
        cancelled and the store fetches the line again. The store is never
        lost.
    * - Store waiting on a fill and a later snoop to the line
-     - The stores are written before COMP_ACK, so the snoop finds them.
+     - With an E grant the stores are written before COMP_ACK, so the snoop
+       finds them. With an S grant they fetch the line again.
    * - Snoop and a dirty line being evicted
      - The snoop finds the line either in the cache or in its write-back
        entry and takes the data from where it finds it.
@@ -1211,5 +1213,20 @@ reset value until transactions are built.
      - 0
      - Fills received with ``error`` set.
      - yes
+   * - 0x058
+     - ``MSHR_BUSY``
+     - RO
+     - 0
+     - Allocated MSHRs, summed over cycles. An MSHR counts from its
+       allocation, before its REQ, until it is freed after its COMP_ACK, so
+       each cycle adds at least the number of reads between REQ and
+       COMP_ACK. Divided by ``CYCLES`` it gives the average occupancy.
+     - yes
+   * - 0x05C
+     - ``CYCLES``
+     - RO
+     - 0
+     - Clock cycles since reset or the last counter clear.
+     - yes
 
-Offsets from 0x058 to 0xFFC are not mapped.
+Offsets from 0x060 to 0xFFC are not mapped.

@@ -289,14 +289,17 @@ victim.
 Loads waiting on the MSHR are answered from the fill buffer with their
 overlays. The MSHR stays matchable until the tag write is visible to C1, so a
 load arriving during install either joins the MSHR or hits the new line. The
-fill buffer is then freed and its credit returned, and the waiting store
-entries are released and drained.
+store entries waiting on the MSHR are released in the cycle of the tag write
+and drain into the installed line.
 
-COMP_ACK is sent once each store entry that waited on the MSHR has been
-written or has sent an RD_UNIQUE of its own. Without this hold the home node
-could pass the line to another core before the stores are written, and two
-cores storing to one line could take it from each other indefinitely. The
-MSHR is freed with the COMP_ACK.
+When the line was granted E, COMP_ACK is held until every store entry bound to
+the MSHR has been written. Without this hold the home node could pass the line
+to another core before the stores are written, and two cores storing to one
+line could take it from each other indefinitely. Nothing can stop those
+drains, because the home node sends no snoop for the line before COMP_ACK and
+the way stays reserved until the MSHR is freed. A grant of S or a fill error
+is never held. The MSHR and its fill buffer are freed once COMP_ACK has been
+sent and every waiting load has been answered.
 
 Victim choice
 -------------

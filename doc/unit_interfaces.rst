@@ -146,8 +146,9 @@ Fill engine and tags
        then ``ld_tag_gnt`` is low.
    * - ``victim_inval_valid``, ``victim_inval_set``, ``victim_inval_way``
      - miss to tag, pipe
-     - the chosen victim becomes I with R and W clear. The drain pipe cancels
-       a D2 write to the same set and way in that cycle.
+     - the chosen victim becomes I with R and W clear. The same port drops
+       the S copy of an upgrade whose fill had an error. The drain pipe
+       cancels a D2 write to the same set and way in that cycle.
    * - ``clean_ack_valid``, ``clean_ack_set``, ``clean_ack_way``
      - miss to tag
      - WB_ACK of a clean copy: M becomes E if the line is still M and was not
@@ -231,12 +232,39 @@ Pipe and miss unit
        response slot ahead of the pipe.
    * - ``mshr_done_valid``, ``mshr_done_id``, ``mshr_done_error``
      - miss to pipe
-     - an MSHR has installed its line (or failed with an error). Store-buffer
-       entries waiting for it may drain again (or are dropped on an error).
+     - an MSHR writes the tag of its line in this cycle, or an MSHR whose fill
+       had an error is freed. Store-buffer entries waiting for it may drain
+       again (or are dropped on an error). A drain miss that joins the MSHR in
+       the same cycle is released by it too.
+   * - ``sb_mshr_wait``
+     - pipe to miss
+     - bit *m*: a store-buffer entry is bound to MSHR *m*, from the cycle
+       after its drain miss was accepted until the cycle after its row is
+       written or the entry is dropped. A drain that misses again binds to
+       its new MSHR, and a D1 pass that ends without an accepted miss (turned
+       away or cancelled) unbinds the entry. While the
+       bit is high, adl_miss holds the COMP_ACK of a fill granted E, so the
+       waiting stores land before the home node can take the line. A fill
+       granted S or with an error is not held.
 
 A load can join an MSHR until the cycle in which the tag write of its fill
 takes effect. The MSHR answers every load that joined it, including one that
-joined in that cycle, before it is freed.
+joined in that cycle, before it is freed. It is freed once its loads are
+answered and its COMP_ACK is sent, and until then it keeps its way reserved
+and turns away drain misses to its line.
+
+Miss unit and registers
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``mshr_busy``
+     - miss to regs
+     - number of allocated MSHRs, from the MSHR valid flops
 
 Pipe and snoop unit
 -------------------

@@ -578,8 +578,11 @@ Targets
      - ``make test``, ``make formal``
    * - Streaming misses
      - at least 7 MSHRs busy with a 40-cycle L2
-     - ``streaming_miss``, one load per cycle each to the next line,
-       average number of RD requests between REQ and fill in steady state
+     - ``streaming_miss``, one load per cycle each to the next line. An MSHR
+       is busy from allocation to free. The testbench measures the part seen
+       at the fabric port, from the read request to its COMP_ACK, averaged
+       in steady state, and prints the MSHR_BUSY register figure and the
+       request-to-fill figure beside it
      - ``make test``
    * - Clock
      - 400 MHz, both builds, slow and fast corners

@@ -93,6 +93,7 @@ module adl_l1
 
   localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries);
   localparam int unsigned WbIdW = $clog2(Cfg.WriteBackEntries);
+  localparam int unsigned MshrBusyW = $clog2(Cfg.MshrEntries + 1);
 
   // reset and link
   logic rst_sync_n;
@@ -214,6 +215,7 @@ module adl_l1
   logic                   mshr_done_valid;
   logic [MshrIdW-1:0]     mshr_done_id;
   logic                   mshr_done_error;
+  logic [Cfg.MshrEntries-1:0] sb_mshr_wait;
 
   // pipe and snoop
   logic                     dr_d1_valid;
@@ -284,6 +286,7 @@ module adl_l1
   logic                        st_accept;
   logic [NumWays-1:0]          data_enables;
   logic [1:0]                  tag_enables;
+  logic [MshrBusyW-1:0]        mshr_busy;
 
   // gated clock for the read and write sets
   // the gate passes the clock during reset, because a simulator that starts with
@@ -360,6 +363,7 @@ module adl_l1
     .mshr_done_valid_i  (mshr_done_valid),
     .mshr_done_id_i     (mshr_done_id),
     .mshr_done_error_i  (mshr_done_error),
+    .sb_mshr_wait_o     (sb_mshr_wait),
     .dr_d1_valid_o      (dr_d1_valid),
     .dr_d1_line_o       (dr_d1_line),
     .dr_d2_valid_o      (dr_d2_valid),
@@ -517,6 +521,7 @@ module adl_l1
     .mshr_done_valid_o    (mshr_done_valid),
     .mshr_done_id_o       (mshr_done_id),
     .mshr_done_error_o    (mshr_done_error),
+    .sb_mshr_wait_i       (sb_mshr_wait),
     .fill_tag_rd_req_o    (fill_tag_rd_req),
     .fill_tag_rd_set_o    (fill_tag_rd_set),
     .fill_tag_rd_gnt_i    (fill_tag_rd_gnt),
@@ -565,7 +570,8 @@ module adl_l1
     .sig_insert_valid_o   (sig_insert_valid),
     .sig_insert_line_o    (sig_insert_line),
     .fill_error_event_o   (fill_error_event),
-    .store_drop_event_o   (store_drop_event)
+    .store_drop_event_o   (store_drop_event),
+    .mshr_busy_o          (mshr_busy)
   );
 
   adl_snoop #(
@@ -718,7 +724,8 @@ module adl_l1
     .st_accept_i        (st_accept),
     .data_enables_i     (data_enables),
     .tag_enables_i      (tag_enables),
-    .gate_en_i          (gate_en)
+    .gate_en_i          (gate_en),
+    .mshr_busy_i        (mshr_busy)
   );
 
 endmodule

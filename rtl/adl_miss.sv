@@ -8,7 +8,8 @@ module adl_miss
     parameter type fab_ack_t = adl_fab_ack_t,
     parameter type fab_dat_t = adl_fab_dat_t,
     localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries),
-    localparam int unsigned WbIdW = $clog2(Cfg.WriteBackEntries)
+    localparam int unsigned WbIdW = $clog2(Cfg.WriteBackEntries),
+    localparam int unsigned MshrBusyW = $clog2(Cfg.MshrEntries + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,20 +41,21 @@ module adl_miss
     input logic            [NumSets-1:0][LruBits-1:0] lru_state_i,
 
     // pipe
-    input  logic                          ld_miss_valid_i,
-    input  adl_load_miss_t                ld_miss_i,
-    output logic                          ld_miss_room1_o,
-    output logic                          ld_miss_room2_o,
-    input  logic                          dr_miss_valid_i,
-    input  adl_drain_miss_t               dr_miss_i,
-    output logic                          dr_miss_ready_o,
-    output logic            [MshrIdW-1:0] dr_miss_id_o,
-    output logic                          fill_rsp_valid_o,
-    output load_rsp_t                     fill_rsp_o,
-    input  logic                          fill_rsp_ready_i,
-    output logic                          mshr_done_valid_o,
-    output logic            [MshrIdW-1:0] mshr_done_id_o,
-    output logic                          mshr_done_error_o,
+    input  logic                                  ld_miss_valid_i,
+    input  adl_load_miss_t                        ld_miss_i,
+    output logic                                  ld_miss_room1_o,
+    output logic                                  ld_miss_room2_o,
+    input  logic                                  dr_miss_valid_i,
+    input  adl_drain_miss_t                       dr_miss_i,
+    output logic                                  dr_miss_ready_o,
+    output logic            [        MshrIdW-1:0] dr_miss_id_o,
+    output logic                                  fill_rsp_valid_o,
+    output load_rsp_t                             fill_rsp_o,
+    input  logic                                  fill_rsp_ready_i,
+    output logic                                  mshr_done_valid_o,
+    output logic            [        MshrIdW-1:0] mshr_done_id_o,
+    output logic                                  mshr_done_error_o,
+    input  logic            [Cfg.MshrEntries-1:0] sb_mshr_wait_i,
 
     // tag unit
     output logic                                   fill_tag_rd_req_o,
@@ -112,7 +114,8 @@ module adl_miss
 
     // register events
     output logic fill_error_event_o,
-    output logic store_drop_event_o
+    output logic store_drop_event_o,
+    output logic [MshrBusyW-1:0] mshr_busy_o
 );
 
   localparam int unsigned MshrNum = Cfg.MshrEntries;
@@ -355,6 +358,7 @@ module adl_miss
       .mshr_done_valid_o   (mshr_done_valid_o),
       .mshr_done_id_o      (mshr_done_id_o),
       .mshr_done_error_o   (mshr_done_error_o),
+      .sb_mshr_wait_i      (sb_mshr_wait_i),
       .victim_hold_i       (victim_hold_i),
       .tx_abort_i          (tx_abort_i),
       .capacity_abort_o    (capacity_abort_o),
@@ -435,6 +439,14 @@ module adl_miss
       .ack_valid_i     (ack_valid),
       .ack_credit_o    (ack_credit_o)
   );
+
+  // occupancy
+  always_comb begin
+    mshr_busy_o = '0;
+    for (int m = 0; m < MshrNum; m++) begin
+      mshr_busy_o = mshr_busy_o + MshrBusyW'(mshr_valid[m]);
+    end
+  end
 
   // clean copies are not requested yet, so no clean acknowledge is sent
   assign clean_ack_valid_o = 1'b0;

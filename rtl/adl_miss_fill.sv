@@ -97,6 +97,7 @@ module adl_miss_fill
     output logic               mshr_done_valid_o,
     output logic [MshrIdW-1:0] mshr_done_id_o,
     output logic               mshr_done_error_o,
+    input  logic [MshrNum-1:0] sb_mshr_wait_i,
 
     // transactions, signature, registers
     input  logic                     victim_hold_i,
@@ -289,10 +290,6 @@ module adl_miss_fill
   assign victim_rows = fb_data_q[victim_fb];
   assign fill_data_wdata_o = victim_rows[data_row];
 
-  assign victim_inval_valid_o = evict_go && !victim_upgrade && evict_valid;
-  assign victim_inval_set_o = victim_set;
-  assign victim_inval_way_o = victim_way;
-
   assign sig_insert_valid_o = evict_go && Cfg.SigEnable && !victim_upgrade && evict_valid &&
                               victim_state.r;
   assign sig_insert_line_o = victim_line;
@@ -342,6 +339,8 @@ module adl_miss_fill
   logic [SetWidth-1:0] tag_set;
   logic [WayWidth-1:0] tag_way;
   logic                install;
+  logic                error_drop;
+  logic                error_inval;
 
   assign tag_mask = fb_valid_q & ~fb_installed_q;
   assign tag_any = |tag_mask;
@@ -364,28 +363,68 @@ module adl_miss_fill
   assign fill_tag_wr_r_o     = !tx_abort_i &&
                                (mshr_txld_now_i[tag_mshr] || line_state_i[tag_set][tag_way].r);
 
-  assign install = (tag_any && tag_error) || (fill_tag_wr_req_o && fill_tag_wr_gnt_i);
+  // An errored upgrade drops its S copy, because the home node no longer lists this
+  // block for the line. It shares the invalidate port with the victim engine.
+  assign error_drop = tag_any && tag_error && mshr_upgrade_i[tag_mshr] &&
+                      (line_state_i[tag_set][tag_way].mesi != MesiI);
+  assign error_inval = error_drop && !evict_go && !victim_hold_i;
+
+  assign install = (tag_any && tag_error && (!error_drop || error_inval)) ||
+                   (fill_tag_wr_req_o && fill_tag_wr_gnt_i);
+
+  assign victim_inval_valid_o = (evict_go && !victim_upgrade && evict_valid) || error_inval;
+  assign victim_inval_set_o = evict_go ? victim_set : tag_set;
+  assign victim_inval_way_o = evict_go ? victim_way : tag_way;
+
   assign install_valid_o = install;
   assign install_id_o = tag_mshr;
 
   // completion
+  logic               done_install;
+  logic [FillNum-1:0] ack_hold;
   logic [FillNum-1:0] ack_mask;
   logic [FillIdW-1:0] ack_fb;
   logic               ack_now;
   logic [FillNum-1:0] free_mask;
   logic [FillIdW-1:0] free_fb;
+  logic               free_error;
 
-  assign ack_mask         = fb_valid_q & fb_installed_q & ~fb_acked_q;
-  assign ack_fb           = oldest_fill(ack_mask, fb_older_q);
-  assign comp_ack_valid_o = |ack_mask;
+  // the stores waiting on an E grant drain while the mshr still reserves the way, and
+  // COMP_ACK waits for them, because the home node may hand the line on at COMP_ACK
+  assign done_install = fill_tag_wr_req_o && fill_tag_wr_gnt_i;
+
+  always_comb begin
+    for (int f = 0; f < FillNum; f++) begin
+      ack_hold[f] = !fb_error_q[f] && (fb_state_q[f] != MesiS) && sb_mshr_wait_i[fb_mshr_q[f]];
+    end
+  end
+
+  // an older grant released from its hold must not displace a COMP_ACK on offer
+  logic               ack_lock_q;
+  logic [FillIdW-1:0] ack_lock_fb_q;
+
+  assign ack_mask         = fb_valid_q & fb_installed_q & ~fb_acked_q & ~ack_hold;
+  assign ack_fb           = ack_lock_q ? ack_lock_fb_q : oldest_fill(ack_mask, fb_older_q);
+  assign comp_ack_valid_o = ack_lock_q || |ack_mask;
   assign comp_ack_id_o    = fb_mshr_q[ack_fb];
   assign ack_now          = comp_ack_valid_o && comp_ack_ready_i;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_lock_q    <= 1'b0;
+      ack_lock_fb_q <= '0;
+    end else begin
+      ack_lock_q    <= comp_ack_valid_o && !comp_ack_ready_i;
+      ack_lock_fb_q <= ack_fb;
+    end
+  end
+
+  // an errored fill completes at its free, which gives way to a good install
   always_comb begin
     for (int f = 0; f < FillNum; f++) begin
       free_mask[f] = fb_valid_q[f] && fb_installed_q[f] &&
                      (fb_acked_q[f] || (ack_now && (ack_fb == FillIdW'(f)))) &&
-                     !mshr_waiting_i[fb_mshr_q[f]];
+                     !mshr_waiting_i[fb_mshr_q[f]] && !(fb_error_q[f] && done_install);
     end
   end
 
@@ -393,12 +432,13 @@ module adl_miss_fill
   assign free_valid_o       = |free_mask;
   assign free_id_o          = fb_mshr_q[free_fb];
   assign fb_free_o          = free_valid_o;
+  assign free_error         = free_valid_o && fb_error_q[free_fb];
 
-  assign mshr_done_valid_o  = free_valid_o;
-  assign mshr_done_id_o     = free_id_o;
-  assign mshr_done_error_o  = fb_error_q[free_fb];
-  assign fill_error_event_o = free_valid_o && fb_error_q[free_fb];
-  assign store_drop_event_o = free_valid_o && fb_error_q[free_fb] && mshr_store_i[free_id_o];
+  assign mshr_done_valid_o  = done_install || free_error;
+  assign mshr_done_id_o     = done_install ? tag_mshr : free_id_o;
+  assign mshr_done_error_o  = !done_install && free_error;
+  assign fill_error_event_o = free_error;
+  assign store_drop_event_o = free_error && mshr_store_i[free_id_o];
 
   // drains must not upgrade into a way chosen as a victim and not yet evicted
   always_comb begin
@@ -513,6 +553,33 @@ module adl_miss_fill
   a_comp_ack_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !comp_ack_valid_o || (fb_installed_q[ack_fb] && !fb_acked_q[ack_fb]));
+
+  a_error_inval_shared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !error_inval || (mshr_rsv_valid_i[tag_mshr] && (mshr_rsv_way_i[tag_mshr] == tag_way) &&
+                     (line_state_i[tag_set][tag_way].mesi == MesiS)));
+
+  a_ack_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    comp_ack_valid_o && !comp_ack_ready_i |=> comp_ack_valid_o && $stable(
+      comp_ack_id_o
+  ));
+
+  a_ack_lock_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ack_lock_q || ack_mask[ack_lock_fb_q]);
+
+  a_ack_after_stores :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(comp_ack_valid_o && !fb_error_q[ack_fb] && (fb_state_q[ack_fb] != MesiS)) ||
+    !sb_mshr_wait_i[comp_ack_id_o]);
+
+  a_done_good_install :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(mshr_done_valid_o && !mshr_done_error_o) || (install && !tag_error));
+
+  a_done_error_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(mshr_done_valid_o && mshr_done_error_o) || (free_valid_o && fb_error_q[free_fb]));
 
   a_free_after_ack :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

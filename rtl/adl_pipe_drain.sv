@@ -318,6 +318,12 @@ module adl_pipe_drain
                    d1_valid_q && d2_valid_q |-> d1_entry_q != d2_entry_q)
   else $error("one entry in d1 and d2");
 
+  a_d1_tag_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   d1_valid_q && d1_first_q |-> $past(dr_tag_req_o && dr_tag_gnt_i) &&
+                   $past(dr_tag_set_o) == line_set(dr_tag_line_o))
+  else $error("drain in its first d1 cycle without a tag read of its set");
+
   a_d1_retry_has_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni) d1_valid_q && !d1_first_q |-> $onehot(
       d1_way_q

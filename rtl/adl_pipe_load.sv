@@ -378,6 +378,12 @@ module adl_pipe_load
   assert property (@(posedge clk_i) disable iff (!rst_ni) ld_miss_valid_o |-> ld_miss_room1_i)
   else $error("load miss handed over without room in the miss unit");
 
+  a_c1_tag_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   c1_valid_q && c1_first_q |-> $past(ld_tag_req_o && ld_tag_gnt_i) &&
+                   $past(ld_tag_set_o) == c1_set)
+  else $error("load in its first c1 cycle without a tag read of its set");
+
   a_hit_way_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) c1_valid_q && c1_first_q |-> $onehot0(
       ld_tag_hit_way_i

@@ -56,9 +56,10 @@ module adl_pipe_sbuf
     input logic                    d2_release_done_i,
 
     // miss completion
-    input logic               mshr_done_valid_i,
-    input logic [MshrIdW-1:0] mshr_done_id_i,
-    input logic               mshr_done_error_i,
+    input  logic                       mshr_done_valid_i,
+    input  logic [        MshrIdW-1:0] mshr_done_id_i,
+    input  logic                       mshr_done_error_i,
+    output logic [Cfg.MshrEntries-1:0] mshr_wait_o,
 
     // status
     output logic occupied_high_o,
@@ -89,6 +90,7 @@ module adl_pipe_sbuf
   logic [Entries-1:0] tx_q;
   logic [Entries-1:0][AgeWidth-1:0] age_q;
   logic [Entries-1:0][MshrIdW-1:0] mshr_q;
+  logic [Entries-1:0] bound_q;
   logic [Entries-1:0][Entries-1:0] wait_for_q;
   logic [Entries-1:0][Entries-1:0] older_q;
   logic st_ready_q;
@@ -243,6 +245,7 @@ module adl_pipe_sbuf
       tx_q <= '0;
       age_q <= '0;
       mshr_q <= '0;
+      bound_q <= '0;
       wait_for_q <= '0;
       older_q <= '0;
       st_ready_q <= 1'b0;
@@ -267,6 +270,13 @@ module adl_pipe_sbuf
         end
         if (d1_release_sel[i] && d1_release_wait_i) begin
           mshr_q[i] <= d1_release_mshr_i;
+        end
+        // a d1 pass without an accepted miss unbinds the entry, so a binding left over
+        // from an S grant never holds the COMP_ACK of a reused id
+        if (free_now[i] || (d1_release_sel[i] && !d1_release_wait_i)) begin
+          bound_q[i] <= 1'b0;
+        end else if (d1_release_sel[i] && d1_release_wait_i) begin
+          bound_q[i] <= 1'b1;
         end
         for (int j = 0; j < Entries; j++) begin
           if (alloc_sel[j]) begin
@@ -349,6 +359,16 @@ module adl_pipe_sbuf
 
   assign search_data_o = search_bytes;
 
+  // stores bound to each mshr, kept until the row is written or the entry is dropped
+  always_comb begin
+    mshr_wait_o = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (bound_q[i]) begin
+        mshr_wait_o[mshr_q[i]] = 1'b1;
+      end
+    end
+  end
+
   // outputs
   assign st_req_ready_o = st_ready_q;
   assign st_accept_o = st_accept;
@@ -371,11 +391,13 @@ module adl_pipe_sbuf
   // assertions
   logic open_row_clash;
   logic pick_order_broken;
+  logic [Entries-1:0] waiting;
 
   always_comb begin
     open_row_clash = 1'b0;
     pick_order_broken = 1'b0;
     for (int i = 0; i < Entries; i++) begin
+      waiting[i] = state_q[i] == EntryWait;
       for (int j = 0; j < Entries; j++) begin
         if (i != j && state_q[i] == EntryOpen && state_q[j] == EntryOpen && row_q[i] == row_q[j])
         begin
@@ -437,6 +459,14 @@ module adl_pipe_sbuf
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    d1_release_i && d2_release_i |-> d1_release_entry_i != d2_release_entry_i)
   else $error("d1 and d2 released one entry");
+
+  a_bound_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (bound_q & ~valid) == '0)
+  else $error("free entry bound to an mshr");
+
+  a_waiting_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (waiting & ~bound_q) == '0)
+  else $error("entry waits for an mshr it is not bound to");
 
   a_ready_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(st_req_ready_o))

@@ -1,7 +1,8 @@
 module adl_regs
   import adl_pkg::*;
 #(
-    parameter adl_cfg_t Cfg = AdlBaseCfg
+    parameter adl_cfg_t Cfg = AdlBaseCfg,
+    localparam int unsigned MshrBusyW = $clog2(Cfg.MshrEntries + 1)
 ) (
     input logic clk_i,
     // the assertions read the reset in their disable condition
@@ -33,7 +34,8 @@ module adl_regs
     input logic                            st_accept_i,
     input logic       [       NumWays-1:0] data_enables_i,
     input logic       [               1:0] tag_enables_i,
-    input logic                            gate_en_i
+    input logic                            gate_en_i,
+    input logic       [     MshrBusyW-1:0] mshr_busy_i
 );
 
   localparam int unsigned WordW = ApbAddrWidth - 2;
@@ -61,7 +63,10 @@ module adl_regs
   localparam int unsigned CntGatedCycles = 11;
   localparam int unsigned CntStoreDrops = 12;
   localparam int unsigned CntFillErrors = 13;
-  localparam int unsigned NumCounters = 14;
+  localparam int unsigned CntMshrBusy = 14;
+  localparam int unsigned CntCycles = 15;
+  localparam int unsigned NumCounters = 16;
+  localparam int unsigned IncW = MshrBusyW > 4 ? MshrBusyW : 4;
   localparam logic [WordW-1:0] RegLastCounter = RegFirstCounter + WordW'(NumCounters - 1);
 
   if (LineHiW == 0 || LineHiW > ApbDataWidth) begin : gen_line_check
@@ -152,21 +157,23 @@ module adl_regs
 
   // saturating counters
   logic [NumCounters-1:0][ApbDataWidth-1:0] count_q;
-  logic [NumCounters-1:0][             3:0] count_inc;
+  logic [NumCounters-1:0][        IncW-1:0] count_inc;
 
   always_comb begin
     count_inc = '0;
     for (int unsigned c = CntAbortFirst; c <= CntAbortLast; c++) begin
-      count_inc[c] = 4'(abort_event_i && abort_cause_i == adl_cause_e'(c + 1));
+      count_inc[c] = IncW'(abort_event_i && abort_cause_i == adl_cause_e'(c + 1));
     end
-    count_inc[CntCommits]     = 4'(commit_event_i);
-    count_inc[CntLoads]       = 4'(ld_accept_i);
-    count_inc[CntStores]      = 4'(st_accept_i);
-    count_inc[CntDataEnables] = 4'($countones(data_enables_i));
-    count_inc[CntTagEnables]  = 4'($countones(tag_enables_i));
-    count_inc[CntGatedCycles] = 4'(gate_en_i);
-    count_inc[CntStoreDrops]  = 4'(store_drop_event_i);
-    count_inc[CntFillErrors]  = 4'(fill_error_event_i);
+    count_inc[CntCommits]                 = IncW'(commit_event_i);
+    count_inc[CntLoads]                   = IncW'(ld_accept_i);
+    count_inc[CntStores]                  = IncW'(st_accept_i);
+    count_inc[CntDataEnables]             = IncW'($countones(data_enables_i));
+    count_inc[CntTagEnables]              = IncW'($countones(tag_enables_i));
+    count_inc[CntGatedCycles]             = IncW'(gate_en_i);
+    count_inc[CntStoreDrops]              = IncW'(store_drop_event_i);
+    count_inc[CntFillErrors]              = IncW'(fill_error_event_i);
+    count_inc[CntMshrBusy][MshrBusyW-1:0] = mshr_busy_i;
+    count_inc[CntCycles]                  = IncW'(1);
   end
 
   // a clear in the cycle of an event wins

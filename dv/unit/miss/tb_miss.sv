@@ -10,6 +10,7 @@ module tb_miss;
   localparam int unsigned OverlayNum = Cfg.OverlayEntries;
   localparam int unsigned LoadIds = 2 ** LoadIdWidth;
   localparam int unsigned StoreSlots = Cfg.StoreBufferEntries;
+  localparam int unsigned MshrBusyW = $clog2(Cfg.MshrEntries + 1);
 
   typedef logic [LineAddrWidth-1:0] line_t;
   typedef logic [LineBits-1:0] data_t;
@@ -55,6 +56,8 @@ module tb_miss;
   logic                                                   mshr_done_valid;
   logic            [           MshrIdW-1:0]               mshr_done_id;
   logic                                                   mshr_done_error;
+  logic            [           MshrNum-1:0]               sb_mshr_wait;
+  logic            [         MshrBusyW-1:0]               mshr_busy;
   logic                                                   fill_tag_rd_req;
   logic            [          SetWidth-1:0]               fill_tag_rd_set;
   logic                                                   fill_tag_rd_gnt;
@@ -149,6 +152,7 @@ module tb_miss;
       .mshr_done_valid_o   (mshr_done_valid),
       .mshr_done_id_o      (mshr_done_id),
       .mshr_done_error_o   (mshr_done_error),
+      .sb_mshr_wait_i      (sb_mshr_wait),
       .fill_tag_rd_req_o   (fill_tag_rd_req),
       .fill_tag_rd_set_o   (fill_tag_rd_set),
       .fill_tag_rd_gnt_i   (fill_tag_rd_gnt),
@@ -197,7 +201,8 @@ module tb_miss;
       .sig_insert_valid_o  (sig_insert_valid),
       .sig_insert_line_o   (sig_insert_line),
       .fill_error_event_o  (fill_error_event),
-      .store_drop_event_o  (store_drop_event)
+      .store_drop_event_o  (store_drop_event),
+      .mshr_busy_o         (mshr_busy)
   );
 
   // test knobs
@@ -218,6 +223,8 @@ module tb_miss;
   int hold_pct;
   int snp_dat_pct;
   int wb_read_pct;
+  int drain_pct;
+  logic [MshrNum-1:0] wait_force;
   bit hn_hold_acks;
   bit hn_hold_reqs;
   logic [NumWays-1:0] busy_force;
@@ -321,31 +328,34 @@ module tb_miss;
     int                 ready;
   } hn_read_t;
 
-  hn_read_t hn_reads         [      $];
-  bit       hn_id_busy       [MshrNum];
-  bit       hn_id_filled     [MshrNum];
-  line_t    hn_id_line       [MshrNum];
-  int       hn_id_req_cycle  [MshrNum];
-  bit       hn_id_error      [MshrNum];
-  bit       hn_wb_req        [  WbNum];
-  bit       hn_wb_dat        [  WbNum];
-  line_t    hn_wb_line       [  WbNum];
-  data_t    hn_wb_data       [  WbNum];
-  int       hn_wb_ready      [  WbNum];
-  int       hn_req_credits_q [      $];
-  int       hn_dwb_credits_q [      $];
-  int       hn_dsnp_credits_q[      $];
-  int       hn_req_credits;
-  int       hn_dwb_credits;
-  int       hn_dsnp_credits;
-  int       hn_fill_credits;
-  int       hn_ack_credits;
-  line_t    req_log          [      $];
-  data_t    last_fill_data   [ line_t];
-  bit       last_fill_error  [ line_t];
-  bit       wb_expect        [ line_t];
-  bit       tx_mark          [ line_t];
-  int       wb_id_of         [ line_t];
+  hn_read_t  hn_reads         [      $];
+  bit        hn_id_busy       [MshrNum];
+  bit        hn_id_filled     [MshrNum];
+  line_t     hn_id_line       [MshrNum];
+  int        hn_id_req_cycle  [MshrNum];
+  bit        hn_id_error      [MshrNum];
+  adl_mesi_e hn_id_state      [MshrNum];
+  int        hn_id_gen        [MshrNum];
+  bit        hn_id_installed  [MshrNum];
+  bit        hn_wb_req        [  WbNum];
+  bit        hn_wb_dat        [  WbNum];
+  line_t     hn_wb_line       [  WbNum];
+  data_t     hn_wb_data       [  WbNum];
+  int        hn_wb_ready      [  WbNum];
+  int        hn_req_credits_q [      $];
+  int        hn_dwb_credits_q [      $];
+  int        hn_dsnp_credits_q[      $];
+  int        hn_req_credits;
+  int        hn_dwb_credits;
+  int        hn_dsnp_credits;
+  int        hn_fill_credits;
+  int        hn_ack_credits;
+  line_t     req_log          [      $];
+  data_t     last_fill_data   [ line_t];
+  bit        last_fill_error  [ line_t];
+  bit        wb_expect        [ line_t];
+  bit        tx_mark          [ line_t];
+  int        wb_id_of         [ line_t];
 
   // pipe model
   typedef struct {
@@ -363,46 +373,53 @@ module tb_miss;
     logic [RowBits-1:0]     data;
     bit                     waiting;
     int                     id;
+    bit                     bound;
+    int                     gen;
   } store_t;
 
-  load_t        load_queue        [      $];
-  store_t       store_queue       [      $];
-  store_t       store_buffer      [      $];
-  bit           ld_busy           [LoadIds];
-  load_t        ld_info           [LoadIds];
-  int           loads_out;
-  int           overlays_out;
-  bit           load_issued_last;
-  int           drain_slot;
-  bit           block_load;
-  bit           block_drain;
+  load_t                      load_queue        [      $];
+  store_t                     store_queue       [      $];
+  store_t                     store_buffer      [      $];
+  bit                         ld_busy           [LoadIds];
+  load_t                      ld_info           [LoadIds];
+  int                         loads_out;
+  int                         overlays_out;
+  bit                         load_issued_last;
+  int                         drain_slot;
+  bit                         block_load;
+  bit                         block_drain;
 
   // snoop model
-  adl_fab_dat_t snp_beat;
-  bit           wb_reading;
-  int           wb_read_timer;
-  line_t        wb_read_line;
-  data_t        wb_read_data;
+  adl_fab_dat_t               snp_beat;
+  bit                         wb_reading;
+  int                         wb_read_timer;
+  line_t                      wb_read_line;
+  data_t                      wb_read_data;
 
   // statistics
-  int           stat_loads;
-  int           stat_hits;
-  int           stat_stores;
-  int           stat_writebacks;
-  int           stat_errors;
-  int           stat_drops;
-  int           stat_upgrades;
-  int           stat_snoop_beats;
-  int           stat_wb_reads;
-  int           stat_fills;
-  longint       busy_sum_internal;
-  longint       busy_sum_fabric;
-  int           busy_samples;
-  bit           busy_measure;
-  int           fabric_out;
-  int           fill_cycle        [MshrNum];
-  longint       gap_sum;
-  int           gap_count;
+  int                         stat_loads;
+  int                         stat_hits;
+  int                         stat_stores;
+  int                         stat_writebacks;
+  int                         stat_errors;
+  int                         stat_drops;
+  int                         stat_upgrades;
+  int                         stat_snoop_beats;
+  int                         stat_wb_reads;
+  int                         stat_fills;
+  int                         stat_hold_cycles;
+  bit                         ack_offered;
+  logic         [MshrIdW-1:0] ack_offered_id;
+  int                         stat_held_acks;
+  int                         stat_free_acks;
+  longint                     busy_sum_internal;
+  longint                     busy_sum_fabric;
+  int                         busy_samples;
+  bit                         busy_measure;
+  int                         fabric_out;
+  int                         fill_cycle        [MshrNum];
+  longint                     gap_sum;
+  int                         gap_count;
 
   function automatic bit chance(input int pct);
     return $urandom_range(99, 0) < pct;
@@ -419,8 +436,9 @@ module tb_miss;
     tm_held_set = -1;
     hn_reads.delete();
     for (int m = 0; m < MshrNum; m++) begin
-      hn_id_busy[m]   = 1'b0;
-      hn_id_filled[m] = 1'b0;
+      hn_id_busy[m]      = 1'b0;
+      hn_id_filled[m]    = 1'b0;
+      hn_id_installed[m] = 1'b0;
     end
     for (int k = 0; k < WbNum; k++) begin
       hn_wb_req[k] = 1'b0;
@@ -456,6 +474,7 @@ module tb_miss;
     block_load       = 1'b0;
     block_drain      = 1'b0;
     wb_reading       = 1'b0;
+    ack_offered      = 1'b0;
     fabric_out       = 0;
     req_log.delete();
   endfunction
@@ -498,6 +517,30 @@ module tb_miss;
     end
     if (victim_hold && victim_inval_valid) fail("victim invalidated while victim choice is held");
     if (clean_ack_valid || sig_insert_valid) fail("clean acknowledge or signature insert");
+
+    // COMP_ACK is a valid/ready handshake towards the snoop unit
+    if (ack_offered && (!comp_ack_valid || comp_ack_id != ack_offered_id)) begin
+      fail("COMP_ACK withdrawn or changed before it was taken");
+    end
+    ack_offered    = comp_ack_valid && !comp_ack_ready;
+    ack_offered_id = comp_ack_id;
+
+    // every read between REQ and COMP_ACK holds an allocated mshr
+    used = 0;
+    for (int m = 0; m < MshrNum; m++) used += int'(hn_id_busy[m]);
+    if (int'(mshr_busy) < used || int'(mshr_busy) > int'(MshrNum)) begin
+      fail($sformatf("mshr_busy %0d with %0d reads outstanding", mshr_busy, used));
+    end
+    if (int'(mshr_busy) != $countones(dut.u_mshr.valid_q)) fail("mshr_busy is not the mshr count");
+
+    // an installed E grant is acknowledged only when no store is bound to it
+    for (int m = 0; m < MshrNum; m++) begin
+      if (hn_id_installed[m] && hn_id_state[m] != MesiS && !hn_id_error[m] && sb_mshr_wait[m]) begin
+        stat_hold_cycles++;
+        if (comp_ack_valid && int'(comp_ack_id) == m)
+          fail("COMP_ACK of an E grant with stores bound");
+      end
+    end
     if (fill_data_req && fill_data_we && busy_drv[fill_data_way]) fail("write to a busy way");
     if (fill_data_req && (fill_data_row[DataMacroAddrWidth-1:RowSelWidth] != victim_set)) begin
       fail("fill row outside victim_set");
@@ -584,8 +627,23 @@ module tb_miss;
     if (comp_ack_valid && comp_ack_ready) begin
       id = int'(comp_ack_id);
       if (!hn_id_filled[id]) fail("COMP_ACK without a fill");
-      hn_id_busy[id]   = 1'b0;
-      hn_id_filled[id] = 1'b0;
+      if (!hn_id_error[id] && !hn_id_installed[id]) fail("COMP_ACK before the install");
+      // every store that joined this read must be in the line once it was granted E
+      if (!hn_id_error[id] && hn_id_state[id] != MesiS) begin
+        foreach (store_buffer[i]) begin
+          if (store_buffer[i].id == id && store_buffer[i].gen == hn_id_gen[id] &&
+              (store_buffer[i].waiting || store_buffer[i].bound)) begin
+            fail($sformatf("COMP_ACK %0d sent before a store of its E fill was written", id));
+          end
+        end
+        stat_held_acks++;
+      end else begin
+        stat_free_acks++;
+      end
+      hn_id_busy[id]      = 1'b0;
+      hn_id_filled[id]    = 1'b0;
+      hn_id_installed[id] = 1'b0;
+      hn_id_gen[id]++;
     end
 
     if (ack_valid) begin
@@ -632,12 +690,19 @@ module tb_miss;
       if (info.mask != '0) overlays_out--;
     end
 
+    // a drain that joins in the install cycle is released by that completion below
     if (dr_miss_valid) begin
       if (dr_miss_ready) begin
-        if (mshr_done_valid && (mshr_done_id == dr_miss_id)) fail("drain joined a finishing mshr");
+        if (mshr_done_valid && (mshr_done_id == dr_miss_id) && mshr_done_error) begin
+          fail("drain joined an mshr that fails in the same cycle");
+        end
         store_buffer[drain_slot].waiting = 1'b1;
+        store_buffer[drain_slot].bound   = 1'b1;
         store_buffer[drain_slot].id      = int'(dr_miss_id);
+        store_buffer[drain_slot].gen     = hn_id_gen[dr_miss_id];
         if (dr_miss.upgrade) stat_upgrades++;
+      end else begin
+        store_buffer[drain_slot].bound = 1'b0;
       end
     end
 
@@ -667,6 +732,7 @@ module tb_miss;
   function automatic void model_update();
     int set;
     int way;
+    int id;
     line_t victim_line;
     for (int s = 0; s < NumSets; s++) begin
       for (int w = 0; w < NumWays; w++) tm_touched[s][w] = 1'b0;
@@ -698,6 +764,10 @@ module tb_miss;
       end
     end
 
+    if (mshr_done_valid && !mshr_done_error && !(fill_tag_wr_req && fill_tag_wr_gnt)) begin
+      fail("completion without an install");
+    end
+
     if (fill_tag_rd_req && fill_tag_rd_gnt) begin
       set = int'(fill_tag_rd_set);
       for (int w = 0; w < NumWays; w++) tm_held[w] = tm_tag[set][w];
@@ -722,6 +792,20 @@ module tb_miss;
         fail("r bit of the install differs from the waiting transactional loads");
       end
       tx_mark.delete({fill_tag_wr_tag, fill_tag_wr_set});
+      id = -1;
+      for (int m = 0; m < MshrNum; m++) begin
+        if (hn_id_busy[m] && hn_id_filled[m] && hn_id_line[m] == {fill_tag_wr_tag, fill_tag_wr_set}) begin
+          id = m;
+        end
+      end
+      if (id < 0) begin
+        fail("install without a fill");
+      end else if (!mshr_done_valid || int'(mshr_done_id) != id || mshr_done_error) begin
+        fail("no completion in the install cycle");
+      end else begin
+        hn_id_installed[id] = 1'b1;
+        if (fill_tag_wr_state != hn_id_state[id]) fail("install state differs from the grant");
+      end
       tm_tag[set][way]     = fill_tag_wr_tag;
       tm_state[set][way]   = '{mesi: fill_tag_wr_state, r: fill_tag_wr_r, w: 1'b0};
       tm_lru[set]          = plru_touch(tm_lru[set], way);
@@ -759,7 +843,8 @@ module tb_miss;
       fill_cycle[id]   = cycle + 1;
       fill_valid <= 1'b1;
       fill.id    <= TxnIdWidth'(id);
-      fill.state <= (hn_reads[pick].unique_req || !chance(hn_shared_pct)) ? MesiE : MesiS;
+      hn_id_state[id] = (hn_reads[pick].unique_req || !chance(hn_shared_pct)) ? MesiE : MesiS;
+      fill.state <= hn_id_state[id];
       fill.error <= hn_id_error[id];
       fill.data  <= value;
       last_fill_data[hn_reads[pick].line]  = value;
@@ -855,10 +940,14 @@ module tb_miss;
       end
     end
 
-    if (!block_drain) begin
+    // a random entry that is not waiting, so one that keeps being turned away does not
+    // block the others
+    if (!block_drain && chance(drain_pct)) begin
+      int candidates[$];
       foreach (store_buffer[i]) begin
-        if ((drain_slot < 0) && !store_buffer[i].waiting) drain_slot = i;
+        if (!store_buffer[i].waiting) candidates.push_back(i);
       end
+      if (candidates.size() > 0) drain_slot = candidates[$urandom_range(candidates.size()-1, 0)];
     end
     if (drain_slot >= 0) begin
       set = int'(line_set(store_buffer[drain_slot].line));
@@ -955,12 +1044,20 @@ module tb_miss;
     end
     held_drv  <= tm_held;
     rdata_drv <= dm_rdata;
+    begin
+      logic [MshrNum-1:0] wait_now;
+      wait_now = wait_force;
+      foreach (store_buffer[i]) begin
+        if (store_buffer[i].bound) wait_now[store_buffer[i].id] = 1'b1;
+      end
+      sb_mshr_wait <= wait_now;
+    end
   endfunction
 
   function automatic void measure();
     int internal;
     if (!busy_measure) return;
-    internal = $countones(dut.u_mshr.valid_q);
+    internal = int'(mshr_busy);
     busy_sum_internal += longint'(internal);
     busy_sum_fabric += longint'(fabric_out);
     busy_samples++;
@@ -985,6 +1082,7 @@ module tb_miss;
       fill_rsp_ready <= 1'b0;
       busy_drv       <= '0;
       victim_hold    <= 1'b0;
+      sb_mshr_wait   <= '0;
       drive_models();
     end else begin
       cycle++;
@@ -1025,6 +1123,8 @@ module tb_miss;
     info.data    = {$urandom(), $urandom(), $urandom(), $urandom()};
     info.waiting = 1'b0;
     info.id      = 0;
+    info.bound   = 1'b0;
+    info.gen     = 0;
     store_queue.push_back(info);
   endfunction
 
@@ -1062,6 +1162,8 @@ module tb_miss;
     hold_pct          = 3;
     snp_dat_pct       = 5;
     wb_read_pct       = 20;
+    drain_pct         = 100;
+    wait_force        = '0;
     hn_hold_acks      = 1'b0;
     hn_hold_reqs      = 1'b0;
     busy_force        = '0;
@@ -1332,6 +1434,7 @@ module tb_miss;
   task automatic test_fill_error();
     int drops;
     int errors;
+    int ups;
     line_t line = make_line(1100, 60);
     $display("[%0d] test_fill_error", cycle);
     hn_error_pct = 100;
@@ -1346,6 +1449,80 @@ module tb_miss;
     if (stat_errors - errors != 2) fail("loads were not answered with error");
     if (stat_drops - drops != 2) fail("stores were not dropped");
     if (tm_find(line) >= 0) fail("errored fill installed a line");
+
+    // an errored upgrade drops the S copy, because the home node no longer lists it
+    line = make_line(1150, 61);
+    preload(line, 3, MesiS, pattern(line));
+    @(posedge clk);
+    hn_error_pct = 100;
+    drops = stat_drops;
+    ups = stat_upgrades;
+    push_store(line, 1);
+    wait_idle(2000, "errored upgrade");
+    hn_error_pct = 0;
+    if (stat_upgrades == ups) fail("the store to the S line did not upgrade");
+    if (stat_drops - drops != 1) fail("the store of the errored upgrade was not dropped");
+    if (tm_find(line) >= 0) fail("an errored upgrade left its S copy");
+  endtask
+
+  function automatic int read_id_of(input line_t line);
+    for (int m = 0; m < MshrNum; m++) begin
+      if (hn_id_busy[m] && hn_id_line[m] == line) return m;
+    end
+    return -1;
+  endfunction
+
+  // COMP_ACK of an E grant waits while a store is bound to its mshr, S and errors do not
+  task automatic test_comp_ack_hold();
+    int start;
+    int id;
+    int held;
+    line_t line;
+    $display("[%0d] test_comp_ack_hold", cycle);
+    busy_pct = 0;
+    hold_pct = 0;
+    wait_force = '1;
+
+    // S grant and errored fill leave although every wait bit is high
+    hn_shared_pct = 100;
+    push_load(make_line(6000, 16), 0, 8'h00);
+    wait_idle(2000, "S grant under a forced wait");
+    hn_shared_pct = 0;
+    hn_error_pct  = 100;
+    push_load(make_line(6001, 17), 1, 8'h00);
+    wait_idle(2000, "fill error under a forced wait");
+    hn_error_pct = 0;
+
+    // an E grant installs and answers its loads, then waits for the bit
+    line = make_line(6002, 18);
+    push_load(line, 2, 8'h00);
+    push_load(line, 5, 8'h0f);
+    start = cycle;
+    while (loads_out > 0 || load_queue.size() > 0 || tm_find(
+        line
+    ) < 0) begin
+      @(posedge clk);
+      if (cycle - start > 500) fail("E grant was not installed");
+    end
+    id = read_id_of(line);
+    if (id < 0) fail("read of the E grant already acknowledged");
+    repeat (60) @(posedge clk);
+    if (read_id_of(line) != id) fail("E grant acknowledged while its wait bit was high");
+    if (mshr_busy == 0) fail("held mshr not counted as busy");
+    wait_force = '0;
+    wait_idle(200, "E grant after the wait bit fell");
+
+    // four stores wait on one RD_UNIQUE and drain one a cycle after the install
+    held = stat_held_acks;
+    hn_latency = 30;
+    hn_latency_jitter = 0;
+    for (int r = 0; r < 4; r++) push_store(make_line(6003, 19), r);
+    start = stat_hold_cycles;
+    wait_idle(3000, "slow stores");
+    if (stat_hold_cycles - start < 3) fail("COMP_ACK was not held for the stores");
+    if (stat_held_acks != held + 1) fail("E grant of the stores not acknowledged once");
+    if (tm_state[19][tm_find(make_line(6003, 19))].mesi != MesiM) fail("stores not written");
+    default_knobs();
   endtask
 
   // random mix over a small address space with every source of backpressure
@@ -1359,6 +1536,7 @@ module tb_miss;
     data_gnt_pct    = 70;
     comp_ack_pct    = 60;
     fill_rsp_pct    = 60;
+    drain_pct       = 60;
     for (int i = 0; i < loads + stores; i++) begin
       set = 8 + int'($urandom_range(3, 0));
       tag = 2000 + int'($urandom_range(15, 0));
@@ -1489,6 +1667,9 @@ module tb_miss;
     stat_snoop_beats = 0;
     stat_wb_reads    = 0;
     stat_fills       = 0;
+    stat_hold_cycles = 0;
+    stat_held_acks   = 0;
+    stat_free_acks   = 0;
     for (int w = 0; w < NumWays; w++) begin
       for (int r = 0; r < DataMacroWords; r++) dm[w][r] = '0;
     end
@@ -1508,6 +1689,7 @@ module tb_miss;
     test_fill_error();
     test_join_unique();
     test_upgrade_race();
+    test_comp_ack_hold();
     test_random(600, 300);
     test_tx();
     test_reset();
@@ -1519,8 +1701,10 @@ module tb_miss;
              stat_errors);
     $display("dropped stores %0d snoop beats %0d snoop write-back reads %0d", stat_drops,
              stat_snoop_beats, stat_wb_reads);
+    $display("COMP_ACK of E grants %0d, of S grants and errors %0d, cycles held for stores %0d",
+             stat_held_acks, stat_free_acks, stat_hold_cycles);
     if ((stat_writebacks == 0) || (stat_upgrades == 0) || (stat_snoop_beats == 0) ||
-        (stat_wb_reads == 0)) begin
+        (stat_wb_reads == 0) || (stat_hold_cycles == 0) || (stat_free_acks == 0)) begin
       fail("a traffic class was never exercised");
     end
     $display("TEST PASSED: tb_miss");

@@ -23,6 +23,8 @@ module tb_pipe;
     int    mshr;
     bit    drain;
     bit    error;
+    bit    load_first;
+    bit    shared_join;
   } pend_t;
 
   typedef struct {
@@ -109,6 +111,7 @@ module tb_pipe;
   logic                                                  mshr_done_valid;
   logic            [           MshrIdW-1:0]              mshr_done_id;
   logic                                                  mshr_done_error;
+  logic            [         MshrCount-1:0]              sb_mshr_wait;
   logic                                                  dr_d1_valid;
   line_t                                                 dr_d1_line;
   logic                                                  dr_d2_valid;
@@ -198,6 +201,7 @@ module tb_pipe;
       .mshr_done_valid_i   (mshr_done_valid),
       .mshr_done_id_i      (mshr_done_id),
       .mshr_done_error_i   (mshr_done_error),
+      .sb_mshr_wait_o      (sb_mshr_wait),
       .dr_d1_valid_o       (dr_d1_valid),
       .dr_d1_line_o        (dr_d1_line),
       .dr_d2_valid_o       (dr_d2_valid),
@@ -248,6 +252,9 @@ module tb_pipe;
   bit force_dr_deny;
   bit error_next_fill;
   bit fill_as_shared;
+  int p_shared_join;
+  int ack_delay_min;
+  int ack_delay_max;
 
   function automatic bit chance(input int per_mille);
     return int'($urandom_range(999)) < per_mille;
@@ -433,6 +440,16 @@ module tb_pipe;
   pend_t pend[PendSlots];
   waiter_t waiter[LoadWaitSlots];
   bit mshr_used[MshrCount];
+
+  // An MSHR stays allocated after its install until the home node would see its
+  // COMP_ACK. For an E grant that waits until no store-buffer entry is bound to it.
+  bit mshr_held[MshrCount];
+  line_t mshr_line[MshrCount];
+  bit mshr_shared[MshrCount];
+  bit mshr_error[MshrCount];
+  int mshr_ack_delay[MshrCount];
+  longint unsigned mshr_free_cycle[MshrCount];
+  bit joined[MshrCount][Cfg.StoreBufferEntries];
   adl_load_rsp_t fill_queue[$];
   done_t done_queue[$];
   int waiting_loads;
@@ -460,12 +477,20 @@ module tb_pipe;
 
   int dr_slot;
   int dr_mshr_pick;
+  bit dr_line_held;
 
-  // in the install cycle of its line a drain miss may only join an MSHR that has one
+  // in the install cycle of its line a drain miss may only join an MSHR that has one,
+  // and after it the line is refused until its MSHR is freed
   always_comb begin
     dr_slot = pend_of(dr_miss.line);
     dr_mshr_pick = -1;
-    if (fill_state == FillInstall && pend[fill_slot].line == dr_miss.line) begin
+    dr_line_held = 1'b0;
+    for (int m = 0; m < MshrCount; m++) begin
+      if (mshr_held[m] && mshr_line[m] == dr_miss.line) dr_line_held = 1'b1;
+    end
+    if (dr_line_held) begin
+      dr_mshr_pick = -1;
+    end else if (fill_state == FillInstall && pend[fill_slot].line == dr_miss.line) begin
       dr_mshr_pick = pend[fill_slot].mshr;
     end else if (dr_slot >= 0 && pend[dr_slot].mshr >= 0) begin
       dr_mshr_pick = pend[dr_slot].mshr;
@@ -493,10 +518,26 @@ module tb_pipe;
     end
   end
 
+  // the home node sends nothing for a line between its fill and the COMP_ACK
+  function automatic bit line_held(input logic [SetWidth-1:0] set, input logic [WayWidth-1:0] way);
+    for (int m = 0; m < MshrCount; m++) begin
+      if (mshr_held[m] && !mshr_error[m] && line_set(
+              mshr_line[m]
+          ) == set && find_way(
+              mshr_line[m]
+          ) == int'(way)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   assign snp_s2_valid = snp_pick && mesi_q[snp_pick_set][snp_pick_way] != MesiI &&
       !(fill_state != FillIdle && line_set(
       pend[fill_slot].line
-  ) == snp_pick_set && fill_way == int'(snp_pick_way));
+  ) == snp_pick_set && fill_way == int'(snp_pick_way)) && !line_held(
+      snp_pick_set, snp_pick_way
+  );
   assign snp_s2_set = snp_pick_set;
   assign snp_s2_way = snp_pick_way;
   assign snp_s2_inval = snp_s2_valid && !snp_pick_shared;
@@ -517,6 +558,13 @@ module tb_pipe;
   int n_dr_miss;
   int n_fill_rsp;
   int n_join_on_done;
+  int n_held_acks;
+  int n_shared_acks;
+  int n_shared_left;
+  int n_hold_cycles;
+  int n_dr_refused;
+  int last_dr_miss_id;
+  longint unsigned last_shared_free;
   longint first_dr_tag;
   access_t drain_writes[$];
   access_t load_reads[$];
@@ -535,6 +583,8 @@ module tb_pipe;
       end
       if (ld_miss_valid) n_ld_miss++;
       if (dr_miss_valid && dr_miss_ready) n_dr_miss++;
+      if (dr_miss_valid && !dr_miss_ready) n_dr_refused++;
+      if (dr_miss_valid && dr_miss_ready) last_dr_miss_id = int'(dr_miss_id);
       if (fill_rsp_valid && fill_rsp_ready) n_fill_rsp++;
       if (dr_tag_req && first_dr_tag < 0) first_dr_tag = longint'(cycle);
       if (dr_miss_valid && dr_miss_ready && mshr_done_valid && dr_miss_id == mshr_done_id) begin
@@ -552,6 +602,11 @@ module tb_pipe;
     n_dr_miss = 0;
     n_fill_rsp = 0;
     n_join_on_done = 0;
+    n_held_acks = 0;
+    n_shared_acks = 0;
+    n_shared_left = 0;
+    n_hold_cycles = 0;
+    n_dr_refused = 0;
     first_dr_tag = -1;
     drain_writes.delete();
     load_reads.delete();
@@ -625,8 +680,17 @@ module tb_pipe;
                   fill_way   <= invalid_way;
                   announce_done(p);
                 end else begin
+                  int victim;
+                  // a way held by an MSHR until its COMP_ACK is reserved
+                  victim = $urandom_range(NumWays - 1);
+                  for (int k = 0; k < NumWays; k++) begin
+                    if (line_held(SetWidth'(set), WayWidth'(victim))) begin
+                      victim = (victim + 1) % NumWays;
+                    end
+                  end
+                  if (line_held(SetWidth'(set), WayWidth'(victim))) fail("no victim way left");
                   fill_state <= FillEvict;
-                  fill_way   <= $urandom_range(NumWays - 1);
+                  fill_way   <= victim;
                 end
               end
               pend[p].timer = -1;
@@ -647,9 +711,13 @@ module tb_pipe;
           line = pend[fill_slot].line;
           set  = int'(line_set(line));
           data = l2_line(line);
+          if (pend[fill_slot].mshr >= 0) begin
+            mshr_shared[pend[fill_slot].mshr] = fill_granted_shared(fill_slot);
+            mshr_error[pend[fill_slot].mshr]  = pend[fill_slot].error;
+          end
           if (!pend[fill_slot].error) begin
             tag_q[set][fill_way]  <= line_tag(line);
-            mesi_q[set][fill_way] <= (fill_as_shared && !pend[fill_slot].drain) ? MesiS : MesiE;
+            mesi_q[set][fill_way] <= fill_granted_shared(fill_slot) ? MesiS : MesiE;
             wbit_q[set][fill_way] <= 1'b0;
             for (int r = 0; r < RowsPerLine; r++) begin
               mem_q[fill_way][{SetWidth'(set), 2'(r)}] <= data[r*RowBits+:RowBits];
@@ -701,6 +769,12 @@ module tb_pipe;
     end
   end
 
+  // RD_SHARED is granted S, and sometimes also after a store joined it
+  function automatic bit fill_granted_shared(input int slot);
+    return fill_as_shared && !pend[slot].error &&
+        (!pend[slot].drain || (pend[slot].load_first && pend[slot].shared_join));
+  endfunction
+
   // the completion is presented in the install cycle itself, so a drain miss that
   // joins in that cycle meets its own completion
   task automatic announce_done(input int slot);
@@ -746,7 +820,9 @@ module tb_pipe;
                 $urandom_range(miss_latency_max, miss_latency_min),
                 -1,
                 1'b0,
-                1'b0
+                1'b0,
+                1'b1,
+                chance(p_shared_join)
             };
           end
         end
@@ -764,12 +840,16 @@ module tb_pipe;
               $urandom_range(miss_latency_max, miss_latency_min),
               -1,
               1'b0,
+              1'b0,
+              1'b0,
               1'b0
           };
         end
         if (pend[slot].mshr < 0) begin
+          if (mshr_used[dr_miss_id]) fail($sformatf("MSHR %0d allocated twice", dr_miss_id));
           pend[slot].mshr = int'(dr_miss_id);
           mshr_used[dr_miss_id] = 1'b1;
+          mshr_line[dr_miss_id] = dr_miss.line;
         end
         pend[slot].drain = 1'b1;
         if (error_next_fill) begin
@@ -794,8 +874,41 @@ module tb_pipe;
       if (fill_rsp_valid && fill_rsp_ready) begin
         void'(fill_queue.pop_front());
       end
+      // COMP_ACK and free of installed MSHRs
+      for (int m = 0; m < MshrCount; m++) begin
+        if (mshr_held[m]) begin
+          if (mshr_shared[m] || mshr_error[m] || !sb_mshr_wait[m]) begin
+            if (mshr_ack_delay[m] > 0) begin
+              mshr_ack_delay[m]--;
+            end else begin
+              if (!mshr_shared[m] && !mshr_error[m]) begin
+                n_held_acks++;
+                for (int e = 0; e < Cfg.StoreBufferEntries; e++) begin
+                  if (joined[m][e]) begin
+                    fail($sformatf("COMP_ACK of MSHR %0d before the write of entry %0d", m, e));
+                  end
+                end
+              end else if (mshr_shared[m]) begin
+                n_shared_acks++;
+                last_shared_free = cycle;
+              end
+              for (int e = 0; e < Cfg.StoreBufferEntries; e++) begin
+                if (joined[m][e] && mshr_shared[m]) n_shared_left++;
+                joined[m][e] = 1'b0;
+              end
+              mshr_held[m] = 1'b0;
+              mshr_used[m] = 1'b0;
+              mshr_free_cycle[m] = cycle;
+            end
+          end else begin
+            n_hold_cycles++;
+          end
+        end
+      end
       if (mshr_done_valid) begin
-        mshr_used[done_queue[0].id] = 1'b0;
+        if (!mshr_used[mshr_done_id]) fail("completion of an MSHR that is not allocated");
+        mshr_held[mshr_done_id] = 1'b1;
+        mshr_ack_delay[mshr_done_id] = $urandom_range(ack_delay_max, ack_delay_min);
         void'(done_queue.pop_front());
       end
     end
@@ -822,6 +935,78 @@ module tb_pipe;
             mshr_generation[dut.u_sbuf.mshr_q[e]] != entry_generation[e]) begin
           fail($sformatf("entry %0d still waits after its MSHR completed", e));
         end
+      end
+    end
+  end
+
+  // Store-buffer entries bound to MSHRs. An entry is bound when its drain miss is
+  // accepted and stays bound until its row is written, it is dropped, or a later D1
+  // pass of it ends without an accepted miss. joined[][] keeps, per MSHR, the entries
+  // that must land before an E grant may be acknowledged.
+  bit tb_bound[Cfg.StoreBufferEntries];
+  bit tb_waiting[Cfg.StoreBufferEntries];
+  int tb_mshr[Cfg.StoreBufferEntries];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < Cfg.StoreBufferEntries; e++) begin
+        tb_bound[e]   = 1'b0;
+        tb_waiting[e] = 1'b0;
+        for (int m = 0; m < MshrCount; m++) joined[m][e] = 1'b0;
+      end
+    end else begin
+      int e1;
+      int e2;
+      e1 = int'(dut.u_drain.d1_entry_q);
+      e2 = int'(dut.u_drain.d2_entry_q);
+      if (mshr_done_valid) begin
+        for (int e = 0; e < Cfg.StoreBufferEntries; e++) begin
+          if (tb_waiting[e] && tb_mshr[e] == int'(mshr_done_id)) begin
+            tb_waiting[e] = 1'b0;
+            if (mshr_done_error) begin
+              tb_bound[e] = 1'b0;
+              for (int m = 0; m < MshrCount; m++) joined[m][e] = 1'b0;
+            end
+          end
+        end
+      end
+      if (dut.u_drain.d1_release_o) begin
+        if (dr_miss_valid && dr_miss_ready) begin
+          tb_bound[e1] = 1'b1;
+          tb_mshr[e1] = int'(dr_miss_id);
+          tb_waiting[e1] = !(mshr_done_valid && mshr_done_id == dr_miss_id);
+          joined[dr_miss_id][e1] = 1'b1;
+          if (mshr_done_valid && mshr_done_id == dr_miss_id && mshr_done_error) begin
+            tb_bound[e1] = 1'b0;
+            for (int m = 0; m < MshrCount; m++) joined[m][e1] = 1'b0;
+          end
+        end else begin
+          tb_bound[e1] = 1'b0;
+        end
+      end
+      if (dr_write_valid) begin
+        tb_bound[e2] = 1'b0;
+        for (int m = 0; m < MshrCount; m++) joined[m][e2] = 1'b0;
+      end
+      if (tx_abort) begin
+        for (int e = 0; e < Cfg.StoreBufferEntries; e++) begin
+          tb_bound[e]   = 1'b0;
+          tb_waiting[e] = 1'b0;
+          for (int m = 0; m < MshrCount; m++) joined[m][e] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      logic [MshrCount-1:0] expected_wait;
+      expected_wait = '0;
+      for (int e = 0; e < Cfg.StoreBufferEntries; e++) begin
+        if (tb_bound[e]) expected_wait[tb_mshr[e]] = 1'b1;
+      end
+      if (sb_mshr_wait !== expected_wait) begin
+        fail($sformatf("sb_mshr_wait %b, bound entries give %b", sb_mshr_wait, expected_wait));
       end
     end
   end
@@ -1059,10 +1244,14 @@ module tb_pipe;
         wbit_q[s][w] = 1'b0;
       end
     end
-    for (int p = 0; p < PendSlots; p++) pend[p] = '{1'b0, '0, 0, -1, 1'b0, 1'b0};
+    for (int p = 0; p < PendSlots; p++) pend[p] = '{1'b0, '0, 0, -1, 1'b0, 1'b0, 1'b0, 1'b0};
     for (int l = 0; l < LoadWaitSlots; l++) waiter[l].valid = 1'b0;
     for (int m = 0; m < MshrCount; m++) begin
       mshr_used[m] = 1'b0;
+      mshr_held[m] = 1'b0;
+      mshr_shared[m] = 1'b0;
+      mshr_error[m] = 1'b0;
+      mshr_free_cycle[m] = 0;
       mshr_generation[m] = 0;
     end
     for (int i = 0; i < LoadIds; i++) begin
@@ -1113,6 +1302,9 @@ module tb_pipe;
     force_dr_deny = 1'b0;
     error_next_fill = 1'b0;
     fill_as_shared = 1'b0;
+    p_shared_join = 0;
+    ack_delay_min = 0;
+    ack_delay_max = 2;
   endtask
 
   task automatic start_test(input string name);
@@ -1569,6 +1761,66 @@ module tb_pipe;
     end_test(200);
   endtask
 
+  // the stores waiting on an E fill land before its COMP_ACK
+  task automatic test_comp_ack_hold();
+    line_t line;
+    int mshr;
+    start_test("COMP_ACK of an E fill waits for its stores");
+    line = make_line(16, 25);
+    miss_latency_min = 10;
+    miss_latency_max = 10;
+    p_dr_rd_gnt = 250;
+    p_dr_wr_gnt = 250;
+    step();
+    for (int r = 0; r < 4; r++) store(dw_of(line, 2 * r), 8'h0f, 64'h1234_0000 + 64'(r));
+    drain_all(400);
+    mshr = last_dr_miss_id;
+    steps(8);
+    if (n_dr_miss != 4) fail($sformatf("%0d of 4 entries waited for the fill", n_dr_miss));
+    if (n_dr_write != 4) fail($sformatf("%0d of 4 rows written", n_dr_write));
+    if (n_held_acks != 1) fail($sformatf("%0d E grants acknowledged", n_held_acks));
+    if (n_hold_cycles == 0) fail("COMP_ACK was never held for the stores");
+    if (mshr_used[mshr]) fail("MSHR of the line was not freed");
+    if (drain_writes.size() == 0 || mshr_free_cycle[mshr] <= drain_writes[$].cycle) begin
+      fail("MSHR freed before the last store of its fill was written");
+    end
+    for (int r = 0; r < 4; r++) load(dw_of(line, 2 * r), 8'hff);
+    end_test(200);
+  endtask
+
+  // a store that joined an RD_SHARED granted S is turned away and fetches the line
+  // again, and the S grant is acknowledged without waiting for it
+  task automatic test_shared_join();
+    line_t line;
+    start_test("store joined to an S grant");
+    line = make_line(18, 26);
+    fill_as_shared = 1'b1;
+    p_shared_join = 1000;
+    miss_latency_min = 12;
+    miss_latency_max = 12;
+    ack_delay_min = 6;
+    ack_delay_max = 6;
+    step();
+    load(dw_of(line, 1), 8'hff);
+    store(dw_of(line, 0), 8'h3c, 64'h00aa_bb00_0000);
+    drain_req = 1'b1;
+    while (n_dr_miss == 0) step();
+    drain_req = 1'b0;
+    drain_all(400);
+    steps(8);
+    if (n_shared_acks < 1) fail("the S grant was not acknowledged");
+    if (n_shared_left < 1) fail("the S grant did not leave with its store still bound");
+    if (n_dr_refused == 0) fail("the store was not turned away while the S grant was held");
+    if (n_dr_miss != 2)
+      fail($sformatf("%0d drain misses, expected the join and RD_UNIQUE", n_dr_miss));
+    if (n_held_acks != 1) fail("the RD_UNIQUE of the store was not an E grant");
+    if (n_dr_write != 1 || last_shared_free >= drain_writes[0].cycle) begin
+      fail("the store was written before the S grant was freed");
+    end
+    load(dw_of(line, 0), 8'hff);
+    end_test(200);
+  endtask
+
   // copy stream: one load and one full store a cycle, the stores drain in whole rows
   task automatic test_stream();
     int both;
@@ -1642,6 +1894,7 @@ module tb_pipe;
     miss_latency_min = 3;
     miss_latency_max = 30;
     fill_as_shared = 1'b1;
+    p_shared_join = 400;
     step();
     for (int c = 0; c < cycles; c++) begin
       line_t line;
@@ -1718,8 +1971,14 @@ module tb_pipe;
     $display(
         "[%0d] random: %0d responses, %0d drain writes, %0d load misses, %0d drain misses, %0d joins on completion",
         cycle, responses, n_dr_write, n_ld_miss, n_dr_miss, n_join_on_done);
+    $display(
+        "[%0d] random: %0d E and %0d S grants acknowledged, %0d held cycles, %0d stores left bound by S, %0d drains turned away",
+        cycle, n_held_acks, n_shared_acks, n_hold_cycles, n_shared_left, n_dr_refused);
     if (responses < cycles / 4 || n_dr_write < cycles / 20 || n_ld_miss < 20 || n_dr_miss < 20) begin
       fail("random traffic did not exercise the pipe");
+    end
+    if (n_held_acks < 20 || n_hold_cycles < 20 || n_shared_acks < 20) begin
+      fail("random traffic did not exercise the COMP_ACK hold");
     end
   endtask
 
@@ -1744,6 +2003,8 @@ module tb_pipe;
     test_fill_error();
     test_abort();
     test_urgency();
+    test_comp_ack_hold();
+    test_shared_join();
     test_stream();
     test_random(random_cycles, 1'b0);
     test_random(random_cycles, 1'b1);

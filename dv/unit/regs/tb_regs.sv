@@ -5,9 +5,11 @@ module tb_regs;
   localparam adl_cfg_t Cfg = SigBuild ? AdlSigCfg : AdlBaseCfg;
 
   localparam logic [31:0] CounterMax = 32'hFFFF_FFFF;
-  localparam int NumRegs = 22;
+  localparam int NumRegs = 24;
   localparam int NumFields = 16;
-  localparam int NumCounters = 14;
+  localparam int NumCounters = 16;
+  localparam int CyclesIndex = 23;
+  localparam int MshrBusyW = $clog2(Cfg.MshrEntries + 1);
   localparam int FirstCounterOffset = 'h020;
 
   // register map as specified, access 0 read-only, 1 read-write, 2 write-one-to-clear
@@ -52,7 +54,9 @@ module tb_regs;
         "TAG_ENABLES",
         "GATED_CYCLES",
         "STORE_DROPS",
-        "FILL_ERRORS"
+        "FILL_ERRORS",
+        "MSHR_BUSY",
+        "CYCLES"
     };
     for (int i = 0; i < NumRegs; i++) begin
       spec_offset[i] = 4 * i;
@@ -150,6 +154,7 @@ module tb_regs;
   logic       [       NumWays-1:0] data_enables;
   logic       [               1:0] tag_enables;
   logic                            gate_en;
+  logic       [     MshrBusyW-1:0] mshr_busy;
 
   adl_regs #(
       .Cfg(Cfg)
@@ -177,7 +182,8 @@ module tb_regs;
       .st_accept_i       (st_accept),
       .data_enables_i    (data_enables),
       .tag_enables_i     (tag_enables),
-      .gate_en_i         (gate_en)
+      .gate_en_i         (gate_en),
+      .mshr_busy_i       (mshr_busy)
   );
 
   int errors = 0;
@@ -191,23 +197,25 @@ module tb_regs;
   // event stimulus, changed after each edge
   bit events_on = 1'b0;
   int density = 50;
+  int busy_level = 0;
 
   always @(posedge clk) begin
     if (events_on) begin
-      commit_event     <= ($urandom % 100) < density;
-      abort_event      <= ($urandom % 100) < density;
-      abort_cause      <= adl_cause_e'(1 + $urandom % 6);
-      abort_code       <= 8'($urandom);
-      conflict_line    <= {6'($urandom), 32'($urandom)};
+      commit_event <= ($urandom % 100) < density;
+      abort_event <= ($urandom % 100) < density;
+      abort_cause <= adl_cause_e'(1 + $urandom % 6);
+      abort_code <= 8'($urandom);
+      conflict_line <= {6'($urandom), 32'($urandom)};
       fill_error_event <= ($urandom % 100) < density / 4;
       store_drop_event <= ($urandom % 100) < density;
-      ld_accept        <= ($urandom % 100) < density;
-      st_accept        <= ($urandom % 100) < density;
-      data_enables     <= ($urandom % 100) < density ? 8'($urandom) : 8'h00;
-      tag_enables      <= 2'($urandom);
-      gate_en          <= ($urandom % 100) < density;
-      tx_active        <= 1'($urandom);
-      tx_depth         <= 3'($urandom);
+      ld_accept <= ($urandom % 100) < density;
+      st_accept <= ($urandom % 100) < density;
+      data_enables <= ($urandom % 100) < density ? 8'($urandom) : 8'h00;
+      tag_enables <= 2'($urandom);
+      gate_en <= ($urandom % 100) < density;
+      mshr_busy <= ($urandom % 100) < density ? MshrBusyW'($urandom_range(Cfg.MshrEntries)) : '0;
+      tx_active <= 1'($urandom);
+      tx_depth <= 3'($urandom);
     end else begin
       commit_event     <= 1'b0;
       abort_event      <= 1'b0;
@@ -218,6 +226,7 @@ module tb_regs;
       data_enables     <= '0;
       tag_enables      <= '0;
       gate_en          <= 1'b0;
+      mshr_busy        <= MshrBusyW'(busy_level);
       tx_active        <= 1'b0;
       tx_depth         <= '0;
     end
@@ -260,6 +269,8 @@ module tb_regs;
       inc[11] = 64'(gate_en);
       inc[12] = 64'(store_drop_event);
       inc[13] = 64'(fill_error_event);
+      inc[14] = 64'(mshr_busy);
+      inc[15] = 1;
       if (force_pending) model_count[force_index] = force_value;
       if (apb_write_done && paddr == 12'h00C && pwdata[0]) begin
         foreach (model_count[i]) model_count[i] = 0;
@@ -504,6 +515,7 @@ module tb_regs;
     paddr = '0;
     pwdata = '0;
     tx_active = 0;
+    mshr_busy = '0;
     tx_depth = '0;
     abort_cause = CauseNone;
     abort_code = '0;
@@ -533,11 +545,12 @@ module tb_regs;
     psel = 1'b0;
     penable = 1'b0;
 
-    // reset values through the header offsets
+    // reset values through the header offsets, CYCLES has counted since the reset
     for (int i = 0; i < NumRegs; i++) begin
       apb(1'b0, 12'(hdr_offset[i]), 32'h0, rdata, err, expected);
       if (err) fail($sformatf("%s read answered PSLVERR", spec_name[i]));
-      if (rdata !== hdr_reset[i]) begin
+      if (i == CyclesIndex ? rdata !== expected || rdata == hdr_reset[i] : rdata !== hdr_reset[i])
+      begin
         fail($sformatf("%s reset 0x%08h, header 0x%08h", spec_name[i], rdata, hdr_reset[i]));
       end
     end
@@ -593,9 +606,33 @@ module tb_regs;
     write_expect(12'(hdr_offset[3]), 32'h1, 1'b0, "clear");
     for (int i = 8; i < NumRegs; i++) begin
       apb(1'b0, 12'(hdr_offset[i]), 32'h0, rdata, err, expected);
-      if (rdata !== 32'h0) fail($sformatf("%s not cleared", spec_name[i]));
+      if (i == CyclesIndex ? rdata !== expected || rdata > 32'(4 * (i - 7)) : rdata !== 32'h0) begin
+        fail($sformatf("%s not cleared", spec_name[i]));
+      end
     end
     read_check(12'(hdr_offset[3]), "CONTROL after clear");
+
+    // CYCLES advances once per clock, MSHR_BUSY adds the occupancy of each cycle
+    begin
+      logic [31:0] first, second;
+      apb(1'b0, 12'(hdr_offset[CyclesIndex]), 32'h0, first, err, expected);
+      idle(10);
+      apb(1'b0, 12'(hdr_offset[CyclesIndex]), 32'h0, second, err, expected);
+      if (second - first != 32'd13)
+        fail($sformatf("CYCLES advanced %0d in 13 cycles", second - first));
+      apb(1'b0, 12'(hdr_offset[CyclesIndex-1]), 32'h0, first, err, expected);
+      busy_level = 5;
+      idle(7);
+      busy_level = Cfg.MshrEntries;
+      idle(2);
+      busy_level = 0;
+      idle(2);
+      apb(1'b0, 12'(hdr_offset[CyclesIndex-1]), 32'h0, second, err, expected);
+      if (second - first != 32'(5 * 7 + 2 * Cfg.MshrEntries)) begin
+        fail($sformatf(
+             "MSHR_BUSY advanced %0d, expected %0d", second - first, 5 * 7 + 2 * Cfg.MshrEntries));
+      end
+    end
 
     // fill error: sticky, cleared only by a one, an event beats a clear
     force fill_error_event = 1'b1;
@@ -660,7 +697,10 @@ module tb_regs;
     idle(3);
     for (int i = 0; i < NumRegs; i++) begin
       apb(1'b0, 12'(hdr_offset[i]), 32'h0, rdata, err, expected);
-      if (rdata !== hdr_reset[i]) fail($sformatf("%s after reset 0x%08h", spec_name[i], rdata));
+      if (i == CyclesIndex ? rdata !== expected || rdata > 32'(8 + 4 * i) : rdata !== hdr_reset[i])
+      begin
+        fail($sformatf("%s after reset 0x%08h", spec_name[i], rdata));
+      end
     end
 
     if (errors != 0) $fatal(1, "TEST FAILED: tb_regs, %0d errors", errors);
