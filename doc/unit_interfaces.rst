@@ -46,7 +46,8 @@ Load pipe and tag copy 0
      - meaning
    * - ``ld_tag_req``, ``ld_tag_set``
      - pipe to tag
-     - C0 read of tag copy 0
+     - C0 read of tag copy 0, raised only when the load enters C1 if it is
+       granted
    * - ``ld_tag_gnt``
      - tag to pipe
      - copy 0 is free this cycle. It is low only in a cycle in which a fill
@@ -77,7 +78,8 @@ Drain pipe and tag copy 1
      - meaning
    * - ``dr_tag_req``, ``dr_tag_set``
      - pipe to tag
-     - D0 read of tag copy 1
+     - D0 read of tag copy 1, raised only when the entry enters D1 if it is
+       granted
    * - ``dr_tag_gnt``
      - tag to pipe
      - copy 1 is given to the drain this cycle. Copy 1 priority is snoop

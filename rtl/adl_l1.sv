@@ -2,93 +2,93 @@ module adl_l1
   import adl_pkg::*;
 #(
 `ifdef ADL_SIG_BUILD
-  parameter adl_cfg_t Cfg = AdlSigCfg,
+    parameter adl_cfg_t Cfg = AdlSigCfg,
 `else
-  parameter adl_cfg_t Cfg = AdlBaseCfg,
+    parameter adl_cfg_t Cfg = AdlBaseCfg,
 `endif
-  parameter type load_req_t = adl_load_req_t,
-  parameter type load_rsp_t = adl_load_rsp_t,
-  parameter type store_req_t = adl_store_req_t,
-  parameter type ctrl_req_t = adl_ctrl_req_t,
-  parameter type ctrl_rsp_t = adl_ctrl_rsp_t,
-  parameter type abort_t = adl_abort_t,
-  parameter type fab_req_t = adl_fab_req_t,
-  parameter type fab_fill_t = adl_fab_fill_t,
-  parameter type fab_ack_t = adl_fab_ack_t,
-  parameter type fab_snp_t = adl_fab_snp_t,
-  parameter type fab_rsp_t = adl_fab_rsp_t,
-  parameter type fab_dat_t = adl_fab_dat_t
+    parameter type load_req_t = adl_load_req_t,
+    parameter type load_rsp_t = adl_load_rsp_t,
+    parameter type store_req_t = adl_store_req_t,
+    parameter type ctrl_req_t = adl_ctrl_req_t,
+    parameter type ctrl_rsp_t = adl_ctrl_rsp_t,
+    parameter type abort_t = adl_abort_t,
+    parameter type fab_req_t = adl_fab_req_t,
+    parameter type fab_fill_t = adl_fab_fill_t,
+    parameter type fab_ack_t = adl_fab_ack_t,
+    parameter type fab_snp_t = adl_fab_snp_t,
+    parameter type fab_rsp_t = adl_fab_rsp_t,
+    parameter type fab_dat_t = adl_fab_dat_t
 ) (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // core loads
-  input  logic                    ld_req_valid_i,
-  output logic                    ld_req_ready_o,
-  input  load_req_t               ld_req_i,
-  output logic                    ld_rsp_valid_o,
-  output load_rsp_t               ld_rsp_o,
+    // core loads
+    input  logic      ld_req_valid_i,
+    output logic      ld_req_ready_o,
+    input  load_req_t ld_req_i,
+    output logic      ld_rsp_valid_o,
+    output load_rsp_t ld_rsp_o,
 
-  // core stores
-  input  logic                    st_req_valid_i,
-  output logic                    st_req_ready_o,
-  input  store_req_t              st_req_i,
+    // core stores
+    input  logic       st_req_valid_i,
+    output logic       st_req_ready_o,
+    input  store_req_t st_req_i,
 
-  // core control
-  input  logic                    ctrl_req_valid_i,
-  output logic                    ctrl_req_ready_o,
-  input  ctrl_req_t               ctrl_req_i,
-  output logic                    ctrl_rsp_valid_o,
-  output ctrl_rsp_t               ctrl_rsp_o,
-  output logic                    abort_valid_o,
-  input  logic                    abort_ready_i,
-  output abort_t                  abort_o,
-  input  logic                    irq_i,
+    // core control
+    input  logic      ctrl_req_valid_i,
+    output logic      ctrl_req_ready_o,
+    input  ctrl_req_t ctrl_req_i,
+    output logic      ctrl_rsp_valid_o,
+    output ctrl_rsp_t ctrl_rsp_o,
+    output logic      abort_valid_o,
+    input  logic      abort_ready_i,
+    output abort_t    abort_o,
+    input  logic      irq_i,
 
-  // fabric link
-  output logic                    link_ready_o,
-  input  logic                    hn_link_ready_i,
+    // fabric link
+    output logic link_ready_o,
+    input  logic hn_link_ready_i,
 
-  // fabric REQ out
-  output logic                    req_valid_o,
-  output fab_req_t                req_o,
-  input  logic                    req_credit_i,
+    // fabric REQ out
+    output logic     req_valid_o,
+    output fab_req_t req_o,
+    input  logic     req_credit_i,
 
-  // fabric DAT in
-  input  logic                    fill_valid_i,
-  input  fab_fill_t               fill_i,
-  output logic                    fill_credit_o,
+    // fabric DAT in
+    input  logic      fill_valid_i,
+    input  fab_fill_t fill_i,
+    output logic      fill_credit_o,
 
-  // fabric RSP in
-  input  logic                    ack_valid_i,
-  input  fab_ack_t                ack_i,
-  output logic                    ack_credit_o,
+    // fabric RSP in
+    input  logic     ack_valid_i,
+    input  fab_ack_t ack_i,
+    output logic     ack_credit_o,
 
-  // fabric SNP in
-  input  logic                    snp_valid_i,
-  input  fab_snp_t                snp_i,
-  output logic                    snp_credit_o,
+    // fabric SNP in
+    input  logic     snp_valid_i,
+    input  fab_snp_t snp_i,
+    output logic     snp_credit_o,
 
-  // fabric RSP out
-  output logic                    rsp_valid_o,
-  output fab_rsp_t                rsp_o,
-  input  logic                    rsp_credit_i,
+    // fabric RSP out
+    output logic     rsp_valid_o,
+    output fab_rsp_t rsp_o,
+    input  logic     rsp_credit_i,
 
-  // fabric DAT out
-  output logic                    dat_valid_o,
-  output fab_dat_t                dat_o,
-  input  logic                    dat_wb_credit_i,
-  input  logic                    dat_snp_credit_i,
+    // fabric DAT out
+    output logic     dat_valid_o,
+    output fab_dat_t dat_o,
+    input  logic     dat_wb_credit_i,
+    input  logic     dat_snp_credit_i,
 
-  // apb3
-  input  logic                    psel_i,
-  input  logic                    penable_i,
-  input  logic                    pwrite_i,
-  input  logic [ApbAddrWidth-1:0] paddr_i,
-  input  logic [ApbDataWidth-1:0] pwdata_i,
-  output logic [ApbDataWidth-1:0] prdata_o,
-  output logic                    pready_o,
-  output logic                    pslverr_o
+    // apb3
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [ApbAddrWidth-1:0] paddr_i,
+    input  logic [ApbDataWidth-1:0] pwdata_i,
+    output logic [ApbDataWidth-1:0] prdata_o,
+    output logic                    pready_o,
+    output logic                    pslverr_o
 );
 
   localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries);
@@ -100,9 +100,9 @@ module adl_l1
   logic link_up;
 
   adl_reset_sync u_reset_sync (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .rst_no  (rst_sync_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_sync_n)
   );
 
   always_ff @(posedge clk_i or negedge rst_sync_n) begin
@@ -116,580 +116,580 @@ module adl_l1
   assign link_up = link_ready_o & hn_link_ready_i;
 
   // tag state shared with every unit
-  adl_line_state_t [NumSets-1:0][NumWays-1:0] line_state;
-  logic [NumSets-1:0][LruBits-1:0]            lru_state;
+  adl_line_state_t [             NumSets-1:0][ NumWays-1:0] line_state;
+  logic            [             NumSets-1:0][ LruBits-1:0] lru_state;
 
   // load pipe and tag copy 0
-  logic                     ld_tag_req;
-  logic [SetWidth-1:0]      ld_tag_set;
-  logic                     ld_tag_gnt;
-  logic [LineAddrWidth-1:0] ld_tag_line;
-  logic [NumWays-1:0]       ld_tag_hit_way;
-  logic                     ld_touch_valid;
-  logic [SetWidth-1:0]      ld_touch_set;
-  logic [WayWidth-1:0]      ld_touch_way;
-  logic                     ld_touch_tx;
+  logic                                                     ld_tag_req;
+  logic            [            SetWidth-1:0]               ld_tag_set;
+  logic                                                     ld_tag_gnt;
+  logic            [       LineAddrWidth-1:0]               ld_tag_line;
+  logic            [             NumWays-1:0]               ld_tag_hit_way;
+  logic                                                     ld_touch_valid;
+  logic            [            SetWidth-1:0]               ld_touch_set;
+  logic            [            WayWidth-1:0]               ld_touch_way;
+  logic                                                     ld_touch_tx;
 
   // drain pipe and tag copy 1
-  logic                     dr_tag_req;
-  logic [SetWidth-1:0]      dr_tag_set;
-  logic                     dr_tag_gnt;
-  logic [LineAddrWidth-1:0] dr_tag_line;
-  logic [NumWays-1:0]       dr_tag_hit_way;
-  logic                     dr_write_valid;
-  logic [SetWidth-1:0]      dr_write_set;
-  logic [WayWidth-1:0]      dr_write_way;
-  logic                     dr_write_tx;
+  logic                                                     dr_tag_req;
+  logic            [            SetWidth-1:0]               dr_tag_set;
+  logic                                                     dr_tag_gnt;
+  logic            [       LineAddrWidth-1:0]               dr_tag_line;
+  logic            [             NumWays-1:0]               dr_tag_hit_way;
+  logic                                                     dr_write_valid;
+  logic            [            SetWidth-1:0]               dr_write_set;
+  logic            [            WayWidth-1:0]               dr_write_way;
+  logic                                                     dr_write_tx;
 
   // snoop pipe and tag copy 1
-  logic                     snp_tag_req;
-  logic [SetWidth-1:0]      snp_tag_set;
-  logic [LineAddrWidth-1:0] snp_tag_line;
-  logic [NumWays-1:0]       snp_tag_hit_way;
-  logic                     snp_update_valid;
-  logic [SetWidth-1:0]      snp_update_set;
-  logic [WayWidth-1:0]      snp_update_way;
-  adl_mesi_e                snp_update_state;
-  logic                     tag_starved;
+  logic                                                     snp_tag_req;
+  logic            [            SetWidth-1:0]               snp_tag_set;
+  logic            [       LineAddrWidth-1:0]               snp_tag_line;
+  logic            [             NumWays-1:0]               snp_tag_hit_way;
+  logic                                                     snp_update_valid;
+  logic            [            SetWidth-1:0]               snp_update_set;
+  logic            [            WayWidth-1:0]               snp_update_way;
+  adl_mesi_e                                                snp_update_state;
+  logic                                                     tag_starved;
 
   // fill engine and tags
-  logic                                fill_tag_rd_req;
-  logic [SetWidth-1:0]                 fill_tag_rd_set;
-  logic                                fill_tag_rd_gnt;
-  logic [NumWays-1:0][TagWidth-1:0]    fill_tag_rd_tags;
-  logic                                fill_tag_wr_req;
-  logic [SetWidth-1:0]                 fill_tag_wr_set;
-  logic [WayWidth-1:0]                 fill_tag_wr_way;
-  logic [TagWidth-1:0]                 fill_tag_wr_tag;
-  adl_mesi_e                           fill_tag_wr_state;
-  logic                                fill_tag_wr_r;
-  logic                                fill_tag_wr_gnt;
-  logic                                victim_inval_valid;
-  logic [SetWidth-1:0]                 victim_inval_set;
-  logic [WayWidth-1:0]                 victim_inval_way;
-  logic                                clean_ack_valid;
-  logic [SetWidth-1:0]                 clean_ack_set;
-  logic [WayWidth-1:0]                 clean_ack_way;
+  logic                                                     fill_tag_rd_req;
+  logic            [            SetWidth-1:0]               fill_tag_rd_set;
+  logic                                                     fill_tag_rd_gnt;
+  logic            [             NumWays-1:0][TagWidth-1:0] fill_tag_rd_tags;
+  logic                                                     fill_tag_wr_req;
+  logic            [            SetWidth-1:0]               fill_tag_wr_set;
+  logic            [            WayWidth-1:0]               fill_tag_wr_way;
+  logic            [            TagWidth-1:0]               fill_tag_wr_tag;
+  adl_mesi_e                                                fill_tag_wr_state;
+  logic                                                     fill_tag_wr_r;
+  logic                                                     fill_tag_wr_gnt;
+  logic                                                     victim_inval_valid;
+  logic            [            SetWidth-1:0]               victim_inval_set;
+  logic            [            WayWidth-1:0]               victim_inval_way;
+  logic                                                     clean_ack_valid;
+  logic            [            SetWidth-1:0]               clean_ack_set;
+  logic            [            WayWidth-1:0]               clean_ack_way;
 
   // data array clients
-  logic                          ld_data_req;
-  logic [WayWidth-1:0]           ld_data_way;
-  logic [DataMacroAddrWidth-1:0] ld_data_row;
-  logic                          ld_data_gnt;
-  logic [RowBits-1:0]            ld_data_rdata;
-  logic                          dr_data_rd_req;
-  logic [WayWidth-1:0]           dr_data_rd_way;
-  logic [DataMacroAddrWidth-1:0] dr_data_rd_row;
-  logic                          dr_data_urgent;
-  logic                          dr_data_rd_gnt;
-  logic [RowBits-1:0]            dr_data_rdata;
-  logic                          dr_data_wr_req;
-  logic [WayWidth-1:0]           dr_data_wr_way;
-  logic [DataMacroAddrWidth-1:0] dr_data_wr_row;
-  logic [RowBits-1:0]            dr_data_wdata;
-  logic                          dr_data_wr_gnt;
-  logic                          fill_data_req;
-  logic                          fill_data_we;
-  logic [WayWidth-1:0]           fill_data_way;
-  logic [DataMacroAddrWidth-1:0] fill_data_row;
-  logic [RowBits-1:0]            fill_data_wdata;
-  logic                          fill_data_gnt;
-  logic [RowBits-1:0]            fill_data_rdata;
-  logic                          snp_data_req;
-  logic [WayWidth-1:0]           snp_data_way;
-  logic [DataMacroAddrWidth-1:0] snp_data_row;
-  logic [RowBits-1:0]            snp_data_rdata;
+  logic                                                     ld_data_req;
+  logic            [            WayWidth-1:0]               ld_data_way;
+  logic            [  DataMacroAddrWidth-1:0]               ld_data_row;
+  logic                                                     ld_data_gnt;
+  logic            [             RowBits-1:0]               ld_data_rdata;
+  logic                                                     dr_data_rd_req;
+  logic            [            WayWidth-1:0]               dr_data_rd_way;
+  logic            [  DataMacroAddrWidth-1:0]               dr_data_rd_row;
+  logic                                                     dr_data_urgent;
+  logic                                                     dr_data_rd_gnt;
+  logic            [             RowBits-1:0]               dr_data_rdata;
+  logic                                                     dr_data_wr_req;
+  logic            [            WayWidth-1:0]               dr_data_wr_way;
+  logic            [  DataMacroAddrWidth-1:0]               dr_data_wr_row;
+  logic            [             RowBits-1:0]               dr_data_wdata;
+  logic                                                     dr_data_wr_gnt;
+  logic                                                     fill_data_req;
+  logic                                                     fill_data_we;
+  logic            [            WayWidth-1:0]               fill_data_way;
+  logic            [  DataMacroAddrWidth-1:0]               fill_data_row;
+  logic            [             RowBits-1:0]               fill_data_wdata;
+  logic                                                     fill_data_gnt;
+  logic            [             RowBits-1:0]               fill_data_rdata;
+  logic                                                     snp_data_req;
+  logic            [            WayWidth-1:0]               snp_data_way;
+  logic            [  DataMacroAddrWidth-1:0]               snp_data_row;
+  logic            [             RowBits-1:0]               snp_data_rdata;
 
   // pipe and miss
-  logic                   ld_miss_valid;
-  adl_load_miss_t         ld_miss;
-  logic                   ld_miss_room1;
-  logic                   ld_miss_room2;
-  logic                   dr_miss_valid;
-  adl_drain_miss_t        dr_miss;
-  logic                   dr_miss_ready;
-  logic [MshrIdW-1:0]     dr_miss_id;
-  logic                   fill_rsp_valid;
-  load_rsp_t              fill_rsp;
-  logic                   fill_rsp_ready;
-  logic                   mshr_done_valid;
-  logic [MshrIdW-1:0]     mshr_done_id;
-  logic                   mshr_done_error;
-  logic [Cfg.MshrEntries-1:0] sb_mshr_wait;
+  logic                                                     ld_miss_valid;
+  adl_load_miss_t                                           ld_miss;
+  logic                                                     ld_miss_room1;
+  logic                                                     ld_miss_room2;
+  logic                                                     dr_miss_valid;
+  adl_drain_miss_t                                          dr_miss;
+  logic                                                     dr_miss_ready;
+  logic            [             MshrIdW-1:0]               dr_miss_id;
+  logic                                                     fill_rsp_valid;
+  load_rsp_t                                                fill_rsp;
+  logic                                                     fill_rsp_ready;
+  logic                                                     mshr_done_valid;
+  logic            [             MshrIdW-1:0]               mshr_done_id;
+  logic                                                     mshr_done_error;
+  logic            [     Cfg.MshrEntries-1:0]               sb_mshr_wait;
 
   // pipe and snoop
-  logic                     dr_d1_valid;
-  logic [LineAddrWidth-1:0] dr_d1_line;
-  logic                     dr_d2_valid;
-  logic [LineAddrWidth-1:0] dr_d2_line;
-  logic                     ld_c1_tx_valid;
-  logic [LineAddrWidth-1:0] ld_c1_line;
-  logic                     ld_c2_tx_valid;
-  logic [LineAddrWidth-1:0] ld_c2_line;
-  logic                     snp_s2_valid;
-  logic [SetWidth-1:0]      snp_s2_set;
-  logic [WayWidth-1:0]      snp_s2_way;
-  logic                     snp_s2_inval;
+  logic                                                     dr_d1_valid;
+  logic            [       LineAddrWidth-1:0]               dr_d1_line;
+  logic                                                     dr_d2_valid;
+  logic            [       LineAddrWidth-1:0]               dr_d2_line;
+  logic                                                     ld_c1_tx_valid;
+  logic            [       LineAddrWidth-1:0]               ld_c1_line;
+  logic                                                     ld_c2_tx_valid;
+  logic            [       LineAddrWidth-1:0]               ld_c2_line;
+  logic                                                     snp_s2_valid;
+  logic            [            SetWidth-1:0]               snp_s2_set;
+  logic            [            WayWidth-1:0]               snp_s2_way;
+  logic                                                     snp_s2_inval;
 
   // snoop and miss
-  logic [LineAddrWidth-1:0] snp_miss_line;
-  logic                     snp_wb_hit;
-  logic [WbIdW-1:0]         snp_wb_id;
-  logic                     snp_mshr_hit;
-  logic [WbIdW-1:0]         snp_wb_rd_id;
-  logic [LineBits-1:0]      snp_wb_rd_data;
-  logic                     snp_wb_rd_ready;
-  logic [Cfg.WriteBackEntries-1:0] snp_wb_hold;
-  logic                     snp_dat_valid;
-  fab_dat_t                 snp_dat;
-  logic                     snp_dat_ready;
-  logic                     comp_ack_valid;
-  logic [MshrIdW-1:0]       comp_ack_id;
-  logic                     comp_ack_ready;
-  logic [SetWidth-1:0]      victim_set;
-  logic [NumWays-1:0]       victim_busy_ways;
+  logic            [       LineAddrWidth-1:0]               snp_miss_line;
+  logic                                                     snp_wb_hit;
+  logic            [               WbIdW-1:0]               snp_wb_id;
+  logic                                                     snp_mshr_hit;
+  logic            [               WbIdW-1:0]               snp_wb_rd_id;
+  logic            [            LineBits-1:0]               snp_wb_rd_data;
+  logic                                                     snp_wb_rd_ready;
+  logic            [Cfg.WriteBackEntries-1:0]               snp_wb_hold;
+  logic                                                     snp_dat_valid;
+  fab_dat_t                                                 snp_dat;
+  logic                                                     snp_dat_ready;
+  logic                                                     comp_ack_valid;
+  logic            [             MshrIdW-1:0]               comp_ack_id;
+  logic                                                     comp_ack_ready;
+  logic            [            SetWidth-1:0]               victim_set;
+  logic            [             NumWays-1:0]               victim_busy_ways;
 
   // transaction control
-  logic                     tx_active;
-  logic                     tx_aborted;
-  logic                     tx_commit;
-  logic                     tx_gang_clear;
-  logic                     tx_abort;
-  logic                     drain_req;
-  logic                     sb_empty;
-  logic                     tx_pipe_busy;
-  logic                     tx_miss_busy;
-  logic                     capacity_abort_req;
-  logic                     victim_hold;
-  logic                     conflict_valid;
-  adl_cause_e               conflict_cause;
-  logic [LineAddrWidth-1:0] conflict_line;
-  logic                     conflict_pending;
-  logic                     gate_en;
-  logic                     clk_rw;
+  logic                                                     tx_active;
+  logic                                                     tx_aborted;
+  logic                                                     tx_commit;
+  logic                                                     tx_gang_clear;
+  logic                                                     tx_abort;
+  logic                                                     drain_req;
+  logic                                                     sb_empty;
+  logic                                                     tx_pipe_busy;
+  logic                                                     tx_miss_busy;
+  logic                                                     capacity_abort_req;
+  logic                                                     victim_hold;
+  logic                                                     conflict_valid;
+  adl_cause_e                                               conflict_cause;
+  logic            [       LineAddrWidth-1:0]               conflict_line;
+  logic                                                     conflict_pending;
+  logic                                                     gate_en;
+  logic                                                     clk_rw;
 
   // signature
-  logic                     sig_insert_valid;
-  logic [LineAddrWidth-1:0] sig_insert_line;
-  logic [LineAddrWidth-1:0] sig_probe_line;
-  logic                     sig_hit;
+  logic                                                     sig_insert_valid;
+  logic            [       LineAddrWidth-1:0]               sig_insert_line;
+  logic            [       LineAddrWidth-1:0]               sig_probe_line;
+  logic                                                     sig_hit;
 
   // register events
-  logic                        commit_event;
-  logic                        abort_event;
-  adl_cause_e                  abort_cause;
-  logic [AbortCodeWidth-1:0]   abort_code;
-  logic [DepthWidth-1:0]       tx_depth;
-  logic                        fill_error_event;
-  logic                        store_drop_event;
-  logic                        ld_accept;
-  logic                        st_accept;
-  logic [NumWays-1:0]          data_enables;
-  logic [1:0]                  tag_enables;
-  logic [MshrBusyW-1:0]        mshr_busy;
+  logic                                                     commit_event;
+  logic                                                     abort_event;
+  adl_cause_e                                               abort_cause;
+  logic            [      AbortCodeWidth-1:0]               abort_code;
+  logic            [          DepthWidth-1:0]               tx_depth;
+  logic                                                     fill_error_event;
+  logic                                                     store_drop_event;
+  logic                                                     ld_accept;
+  logic                                                     st_accept;
+  logic            [             NumWays-1:0]               data_enables;
+  logic            [                     1:0]               tag_enables;
+  logic            [           MshrBusyW-1:0]               mshr_busy;
 
   // gated clock for the read and write sets
   // the gate passes the clock during reset, because a simulator that starts with
   // reset already low sees no reset edge and would leave those flops unknown
   adl_clock_gate u_rw_gate (
-    .clk_i      (clk_i),
-    .en_i       (gate_en | ~rst_sync_n),
-    .test_en_i  (1'b0),
-    .clk_o      (clk_rw)
+      .clk_i    (clk_i),
+      .en_i     (gate_en | ~rst_sync_n),
+      .test_en_i(1'b0),
+      .clk_o    (clk_rw)
   );
 
   adl_pipe #(
-    .Cfg          (Cfg),
-    .load_req_t   (load_req_t),
-    .load_rsp_t   (load_rsp_t),
-    .store_req_t  (store_req_t)
+      .Cfg        (Cfg),
+      .load_req_t (load_req_t),
+      .load_rsp_t (load_rsp_t),
+      .store_req_t(store_req_t)
   ) u_pipe (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_sync_n),
-    .ld_req_valid_i     (ld_req_valid_i),
-    .ld_req_ready_o     (ld_req_ready_o),
-    .ld_req_i           (ld_req_i),
-    .ld_rsp_valid_o     (ld_rsp_valid_o),
-    .ld_rsp_o           (ld_rsp_o),
-    .st_req_valid_i     (st_req_valid_i),
-    .st_req_ready_o     (st_req_ready_o),
-    .st_req_i           (st_req_i),
-    .line_state_i       (line_state),
-    .ld_tag_req_o       (ld_tag_req),
-    .ld_tag_set_o       (ld_tag_set),
-    .ld_tag_gnt_i       (ld_tag_gnt),
-    .ld_tag_line_o      (ld_tag_line),
-    .ld_tag_hit_way_i   (ld_tag_hit_way),
-    .ld_touch_valid_o   (ld_touch_valid),
-    .ld_touch_set_o     (ld_touch_set),
-    .ld_touch_way_o     (ld_touch_way),
-    .ld_touch_tx_o      (ld_touch_tx),
-    .dr_tag_req_o       (dr_tag_req),
-    .dr_tag_set_o       (dr_tag_set),
-    .dr_tag_gnt_i       (dr_tag_gnt),
-    .dr_tag_line_o      (dr_tag_line),
-    .dr_tag_hit_way_i   (dr_tag_hit_way),
-    .dr_write_valid_o   (dr_write_valid),
-    .dr_write_set_o     (dr_write_set),
-    .dr_write_way_o     (dr_write_way),
-    .dr_write_tx_o      (dr_write_tx),
-    .ld_data_req_o      (ld_data_req),
-    .ld_data_way_o      (ld_data_way),
-    .ld_data_row_o      (ld_data_row),
-    .ld_data_gnt_i      (ld_data_gnt),
-    .ld_data_rdata_i    (ld_data_rdata),
-    .dr_data_rd_req_o   (dr_data_rd_req),
-    .dr_data_rd_way_o   (dr_data_rd_way),
-    .dr_data_rd_row_o   (dr_data_rd_row),
-    .dr_data_urgent_o   (dr_data_urgent),
-    .dr_data_rd_gnt_i   (dr_data_rd_gnt),
-    .dr_data_rdata_i    (dr_data_rdata),
-    .dr_data_wr_req_o   (dr_data_wr_req),
-    .dr_data_wr_way_o   (dr_data_wr_way),
-    .dr_data_wr_row_o   (dr_data_wr_row),
-    .dr_data_wdata_o    (dr_data_wdata),
-    .dr_data_wr_gnt_i   (dr_data_wr_gnt),
-    .ld_miss_valid_o    (ld_miss_valid),
-    .ld_miss_o          (ld_miss),
-    .ld_miss_room1_i    (ld_miss_room1),
-    .ld_miss_room2_i    (ld_miss_room2),
-    .dr_miss_valid_o    (dr_miss_valid),
-    .dr_miss_o          (dr_miss),
-    .dr_miss_ready_i    (dr_miss_ready),
-    .dr_miss_id_i       (dr_miss_id),
-    .fill_rsp_valid_i   (fill_rsp_valid),
-    .fill_rsp_i         (fill_rsp),
-    .fill_rsp_ready_o   (fill_rsp_ready),
-    .mshr_done_valid_i  (mshr_done_valid),
-    .mshr_done_id_i     (mshr_done_id),
-    .mshr_done_error_i  (mshr_done_error),
-    .sb_mshr_wait_o     (sb_mshr_wait),
-    .dr_d1_valid_o      (dr_d1_valid),
-    .dr_d1_line_o       (dr_d1_line),
-    .dr_d2_valid_o      (dr_d2_valid),
-    .dr_d2_line_o       (dr_d2_line),
-    .ld_c1_tx_valid_o   (ld_c1_tx_valid),
-    .ld_c1_line_o       (ld_c1_line),
-    .ld_c2_tx_valid_o   (ld_c2_tx_valid),
-    .ld_c2_line_o       (ld_c2_line),
-    .snp_s2_valid_i     (snp_s2_valid),
-    .snp_s2_set_i       (snp_s2_set),
-    .snp_s2_way_i       (snp_s2_way),
-    .snp_s2_inval_i     (snp_s2_inval),
-    .victim_inval_valid_i (victim_inval_valid),
-    .victim_inval_set_i (victim_inval_set),
-    .victim_inval_way_i (victim_inval_way),
-    .tx_active_i        (tx_active),
-    .tx_aborted_i       (tx_aborted),
-    .tx_abort_i         (tx_abort),
-    .drain_req_i        (drain_req),
-    .sb_empty_o         (sb_empty),
-    .tx_busy_o          (tx_pipe_busy),
-    .ld_accept_o        (ld_accept),
-    .st_accept_o        (st_accept)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_sync_n),
+      .ld_req_valid_i      (ld_req_valid_i),
+      .ld_req_ready_o      (ld_req_ready_o),
+      .ld_req_i            (ld_req_i),
+      .ld_rsp_valid_o      (ld_rsp_valid_o),
+      .ld_rsp_o            (ld_rsp_o),
+      .st_req_valid_i      (st_req_valid_i),
+      .st_req_ready_o      (st_req_ready_o),
+      .st_req_i            (st_req_i),
+      .line_state_i        (line_state),
+      .ld_tag_req_o        (ld_tag_req),
+      .ld_tag_set_o        (ld_tag_set),
+      .ld_tag_gnt_i        (ld_tag_gnt),
+      .ld_tag_line_o       (ld_tag_line),
+      .ld_tag_hit_way_i    (ld_tag_hit_way),
+      .ld_touch_valid_o    (ld_touch_valid),
+      .ld_touch_set_o      (ld_touch_set),
+      .ld_touch_way_o      (ld_touch_way),
+      .ld_touch_tx_o       (ld_touch_tx),
+      .dr_tag_req_o        (dr_tag_req),
+      .dr_tag_set_o        (dr_tag_set),
+      .dr_tag_gnt_i        (dr_tag_gnt),
+      .dr_tag_line_o       (dr_tag_line),
+      .dr_tag_hit_way_i    (dr_tag_hit_way),
+      .dr_write_valid_o    (dr_write_valid),
+      .dr_write_set_o      (dr_write_set),
+      .dr_write_way_o      (dr_write_way),
+      .dr_write_tx_o       (dr_write_tx),
+      .ld_data_req_o       (ld_data_req),
+      .ld_data_way_o       (ld_data_way),
+      .ld_data_row_o       (ld_data_row),
+      .ld_data_gnt_i       (ld_data_gnt),
+      .ld_data_rdata_i     (ld_data_rdata),
+      .dr_data_rd_req_o    (dr_data_rd_req),
+      .dr_data_rd_way_o    (dr_data_rd_way),
+      .dr_data_rd_row_o    (dr_data_rd_row),
+      .dr_data_urgent_o    (dr_data_urgent),
+      .dr_data_rd_gnt_i    (dr_data_rd_gnt),
+      .dr_data_rdata_i     (dr_data_rdata),
+      .dr_data_wr_req_o    (dr_data_wr_req),
+      .dr_data_wr_way_o    (dr_data_wr_way),
+      .dr_data_wr_row_o    (dr_data_wr_row),
+      .dr_data_wdata_o     (dr_data_wdata),
+      .dr_data_wr_gnt_i    (dr_data_wr_gnt),
+      .ld_miss_valid_o     (ld_miss_valid),
+      .ld_miss_o           (ld_miss),
+      .ld_miss_room1_i     (ld_miss_room1),
+      .ld_miss_room2_i     (ld_miss_room2),
+      .dr_miss_valid_o     (dr_miss_valid),
+      .dr_miss_o           (dr_miss),
+      .dr_miss_ready_i     (dr_miss_ready),
+      .dr_miss_id_i        (dr_miss_id),
+      .fill_rsp_valid_i    (fill_rsp_valid),
+      .fill_rsp_i          (fill_rsp),
+      .fill_rsp_ready_o    (fill_rsp_ready),
+      .mshr_done_valid_i   (mshr_done_valid),
+      .mshr_done_id_i      (mshr_done_id),
+      .mshr_done_error_i   (mshr_done_error),
+      .sb_mshr_wait_o      (sb_mshr_wait),
+      .dr_d1_valid_o       (dr_d1_valid),
+      .dr_d1_line_o        (dr_d1_line),
+      .dr_d2_valid_o       (dr_d2_valid),
+      .dr_d2_line_o        (dr_d2_line),
+      .ld_c1_tx_valid_o    (ld_c1_tx_valid),
+      .ld_c1_line_o        (ld_c1_line),
+      .ld_c2_tx_valid_o    (ld_c2_tx_valid),
+      .ld_c2_line_o        (ld_c2_line),
+      .snp_s2_valid_i      (snp_s2_valid),
+      .snp_s2_set_i        (snp_s2_set),
+      .snp_s2_way_i        (snp_s2_way),
+      .snp_s2_inval_i      (snp_s2_inval),
+      .victim_inval_valid_i(victim_inval_valid),
+      .victim_inval_set_i  (victim_inval_set),
+      .victim_inval_way_i  (victim_inval_way),
+      .tx_active_i         (tx_active),
+      .tx_aborted_i        (tx_aborted),
+      .tx_abort_i          (tx_abort),
+      .drain_req_i         (drain_req),
+      .sb_empty_o          (sb_empty),
+      .tx_busy_o           (tx_pipe_busy),
+      .ld_accept_o         (ld_accept),
+      .st_accept_o         (st_accept)
   );
 
   adl_tag #(
-    .Cfg  (Cfg)
+      .Cfg(Cfg)
   ) u_tag (
-    .clk_i                (clk_i),
-    .clk_rw_i             (clk_rw),
-    .rst_ni               (rst_sync_n),
-    .line_state_o         (line_state),
-    .lru_state_o          (lru_state),
-    .ld_tag_req_i         (ld_tag_req),
-    .ld_tag_set_i         (ld_tag_set),
-    .ld_tag_gnt_o         (ld_tag_gnt),
-    .ld_tag_line_i        (ld_tag_line),
-    .ld_tag_hit_way_o     (ld_tag_hit_way),
-    .ld_touch_valid_i     (ld_touch_valid),
-    .ld_touch_set_i       (ld_touch_set),
-    .ld_touch_way_i       (ld_touch_way),
-    .ld_touch_tx_i        (ld_touch_tx),
-    .dr_tag_req_i         (dr_tag_req),
-    .dr_tag_set_i         (dr_tag_set),
-    .dr_tag_gnt_o         (dr_tag_gnt),
-    .dr_tag_line_i        (dr_tag_line),
-    .dr_tag_hit_way_o     (dr_tag_hit_way),
-    .dr_write_valid_i     (dr_write_valid),
-    .dr_write_set_i       (dr_write_set),
-    .dr_write_way_i       (dr_write_way),
-    .dr_write_tx_i        (dr_write_tx),
-    .snp_tag_req_i        (snp_tag_req),
-    .snp_tag_set_i        (snp_tag_set),
-    .snp_tag_line_i       (snp_tag_line),
-    .snp_tag_hit_way_o    (snp_tag_hit_way),
-    .snp_update_valid_i   (snp_update_valid),
-    .snp_update_set_i     (snp_update_set),
-    .snp_update_way_i     (snp_update_way),
-    .snp_update_state_i   (snp_update_state),
-    .tag_starved_o        (tag_starved),
-    .fill_tag_rd_req_i    (fill_tag_rd_req),
-    .fill_tag_rd_set_i    (fill_tag_rd_set),
-    .fill_tag_rd_gnt_o    (fill_tag_rd_gnt),
-    .fill_tag_rd_tags_o   (fill_tag_rd_tags),
-    .fill_tag_wr_req_i    (fill_tag_wr_req),
-    .fill_tag_wr_set_i    (fill_tag_wr_set),
-    .fill_tag_wr_way_i    (fill_tag_wr_way),
-    .fill_tag_wr_tag_i    (fill_tag_wr_tag),
-    .fill_tag_wr_state_i  (fill_tag_wr_state),
-    .fill_tag_wr_r_i      (fill_tag_wr_r),
-    .fill_tag_wr_gnt_o    (fill_tag_wr_gnt),
-    .victim_inval_valid_i (victim_inval_valid),
-    .victim_inval_set_i   (victim_inval_set),
-    .victim_inval_way_i   (victim_inval_way),
-    .clean_ack_valid_i    (clean_ack_valid),
-    .clean_ack_set_i      (clean_ack_set),
-    .clean_ack_way_i      (clean_ack_way),
-    .tx_gang_clear_i      (tx_gang_clear),
-    .tx_gang_inval_i      (tx_abort),
-    .tag_enables_o        (tag_enables)
+      .clk_i               (clk_i),
+      .clk_rw_i            (clk_rw),
+      .rst_ni              (rst_sync_n),
+      .line_state_o        (line_state),
+      .lru_state_o         (lru_state),
+      .ld_tag_req_i        (ld_tag_req),
+      .ld_tag_set_i        (ld_tag_set),
+      .ld_tag_gnt_o        (ld_tag_gnt),
+      .ld_tag_line_i       (ld_tag_line),
+      .ld_tag_hit_way_o    (ld_tag_hit_way),
+      .ld_touch_valid_i    (ld_touch_valid),
+      .ld_touch_set_i      (ld_touch_set),
+      .ld_touch_way_i      (ld_touch_way),
+      .ld_touch_tx_i       (ld_touch_tx),
+      .dr_tag_req_i        (dr_tag_req),
+      .dr_tag_set_i        (dr_tag_set),
+      .dr_tag_gnt_o        (dr_tag_gnt),
+      .dr_tag_line_i       (dr_tag_line),
+      .dr_tag_hit_way_o    (dr_tag_hit_way),
+      .dr_write_valid_i    (dr_write_valid),
+      .dr_write_set_i      (dr_write_set),
+      .dr_write_way_i      (dr_write_way),
+      .dr_write_tx_i       (dr_write_tx),
+      .snp_tag_req_i       (snp_tag_req),
+      .snp_tag_set_i       (snp_tag_set),
+      .snp_tag_line_i      (snp_tag_line),
+      .snp_tag_hit_way_o   (snp_tag_hit_way),
+      .snp_update_valid_i  (snp_update_valid),
+      .snp_update_set_i    (snp_update_set),
+      .snp_update_way_i    (snp_update_way),
+      .snp_update_state_i  (snp_update_state),
+      .tag_starved_o       (tag_starved),
+      .fill_tag_rd_req_i   (fill_tag_rd_req),
+      .fill_tag_rd_set_i   (fill_tag_rd_set),
+      .fill_tag_rd_gnt_o   (fill_tag_rd_gnt),
+      .fill_tag_rd_tags_o  (fill_tag_rd_tags),
+      .fill_tag_wr_req_i   (fill_tag_wr_req),
+      .fill_tag_wr_set_i   (fill_tag_wr_set),
+      .fill_tag_wr_way_i   (fill_tag_wr_way),
+      .fill_tag_wr_tag_i   (fill_tag_wr_tag),
+      .fill_tag_wr_state_i (fill_tag_wr_state),
+      .fill_tag_wr_r_i     (fill_tag_wr_r),
+      .fill_tag_wr_gnt_o   (fill_tag_wr_gnt),
+      .victim_inval_valid_i(victim_inval_valid),
+      .victim_inval_set_i  (victim_inval_set),
+      .victim_inval_way_i  (victim_inval_way),
+      .clean_ack_valid_i   (clean_ack_valid),
+      .clean_ack_set_i     (clean_ack_set),
+      .clean_ack_way_i     (clean_ack_way),
+      .tx_gang_clear_i     (tx_gang_clear),
+      .tx_gang_inval_i     (tx_abort),
+      .tag_enables_o       (tag_enables)
   );
 
   adl_data #(
-    .Cfg  (Cfg)
+      .Cfg(Cfg)
   ) u_data (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_sync_n),
-    .ld_data_req_i      (ld_data_req),
-    .ld_data_way_i      (ld_data_way),
-    .ld_data_row_i      (ld_data_row),
-    .ld_data_gnt_o      (ld_data_gnt),
-    .ld_data_rdata_o    (ld_data_rdata),
-    .dr_data_rd_req_i   (dr_data_rd_req),
-    .dr_data_rd_way_i   (dr_data_rd_way),
-    .dr_data_rd_row_i   (dr_data_rd_row),
-    .dr_data_urgent_i   (dr_data_urgent),
-    .dr_data_rd_gnt_o   (dr_data_rd_gnt),
-    .dr_data_rdata_o    (dr_data_rdata),
-    .dr_data_wr_req_i   (dr_data_wr_req),
-    .dr_data_wr_way_i   (dr_data_wr_way),
-    .dr_data_wr_row_i   (dr_data_wr_row),
-    .dr_data_wdata_i    (dr_data_wdata),
-    .dr_data_wr_gnt_o   (dr_data_wr_gnt),
-    .fill_data_req_i    (fill_data_req),
-    .fill_data_we_i     (fill_data_we),
-    .fill_data_way_i    (fill_data_way),
-    .fill_data_row_i    (fill_data_row),
-    .fill_data_wdata_i  (fill_data_wdata),
-    .fill_data_gnt_o    (fill_data_gnt),
-    .fill_data_rdata_o  (fill_data_rdata),
-    .snp_data_req_i     (snp_data_req),
-    .snp_data_way_i     (snp_data_way),
-    .snp_data_row_i     (snp_data_row),
-    .snp_data_rdata_o   (snp_data_rdata),
-    .data_enables_o     (data_enables)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .ld_data_req_i    (ld_data_req),
+      .ld_data_way_i    (ld_data_way),
+      .ld_data_row_i    (ld_data_row),
+      .ld_data_gnt_o    (ld_data_gnt),
+      .ld_data_rdata_o  (ld_data_rdata),
+      .dr_data_rd_req_i (dr_data_rd_req),
+      .dr_data_rd_way_i (dr_data_rd_way),
+      .dr_data_rd_row_i (dr_data_rd_row),
+      .dr_data_urgent_i (dr_data_urgent),
+      .dr_data_rd_gnt_o (dr_data_rd_gnt),
+      .dr_data_rdata_o  (dr_data_rdata),
+      .dr_data_wr_req_i (dr_data_wr_req),
+      .dr_data_wr_way_i (dr_data_wr_way),
+      .dr_data_wr_row_i (dr_data_wr_row),
+      .dr_data_wdata_i  (dr_data_wdata),
+      .dr_data_wr_gnt_o (dr_data_wr_gnt),
+      .fill_data_req_i  (fill_data_req),
+      .fill_data_we_i   (fill_data_we),
+      .fill_data_way_i  (fill_data_way),
+      .fill_data_row_i  (fill_data_row),
+      .fill_data_wdata_i(fill_data_wdata),
+      .fill_data_gnt_o  (fill_data_gnt),
+      .fill_data_rdata_o(fill_data_rdata),
+      .snp_data_req_i   (snp_data_req),
+      .snp_data_way_i   (snp_data_way),
+      .snp_data_row_i   (snp_data_row),
+      .snp_data_rdata_o (snp_data_rdata),
+      .data_enables_o   (data_enables)
   );
 
   adl_miss #(
-    .Cfg          (Cfg),
-    .load_rsp_t   (load_rsp_t),
-    .fab_req_t    (fab_req_t),
-    .fab_fill_t   (fab_fill_t),
-    .fab_ack_t    (fab_ack_t),
-    .fab_dat_t    (fab_dat_t)
+      .Cfg       (Cfg),
+      .load_rsp_t(load_rsp_t),
+      .fab_req_t (fab_req_t),
+      .fab_fill_t(fab_fill_t),
+      .fab_ack_t (fab_ack_t),
+      .fab_dat_t (fab_dat_t)
   ) u_miss (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_sync_n),
-    .link_up_i            (link_up),
-    .req_valid_o          (req_valid_o),
-    .req_o                (req_o),
-    .req_credit_i         (req_credit_i),
-    .fill_valid_i         (fill_valid_i),
-    .fill_i               (fill_i),
-    .fill_credit_o        (fill_credit_o),
-    .ack_valid_i          (ack_valid_i),
-    .ack_i                (ack_i),
-    .ack_credit_o         (ack_credit_o),
-    .dat_valid_o          (dat_valid_o),
-    .dat_o                (dat_o),
-    .dat_wb_credit_i      (dat_wb_credit_i),
-    .dat_snp_credit_i     (dat_snp_credit_i),
-    .line_state_i         (line_state),
-    .lru_state_i          (lru_state),
-    .ld_miss_valid_i      (ld_miss_valid),
-    .ld_miss_i            (ld_miss),
-    .ld_miss_room1_o      (ld_miss_room1),
-    .ld_miss_room2_o      (ld_miss_room2),
-    .dr_miss_valid_i      (dr_miss_valid),
-    .dr_miss_i            (dr_miss),
-    .dr_miss_ready_o      (dr_miss_ready),
-    .dr_miss_id_o         (dr_miss_id),
-    .fill_rsp_valid_o     (fill_rsp_valid),
-    .fill_rsp_o           (fill_rsp),
-    .fill_rsp_ready_i     (fill_rsp_ready),
-    .mshr_done_valid_o    (mshr_done_valid),
-    .mshr_done_id_o       (mshr_done_id),
-    .mshr_done_error_o    (mshr_done_error),
-    .sb_mshr_wait_i       (sb_mshr_wait),
-    .fill_tag_rd_req_o    (fill_tag_rd_req),
-    .fill_tag_rd_set_o    (fill_tag_rd_set),
-    .fill_tag_rd_gnt_i    (fill_tag_rd_gnt),
-    .fill_tag_rd_tags_i   (fill_tag_rd_tags),
-    .fill_tag_wr_req_o    (fill_tag_wr_req),
-    .fill_tag_wr_set_o    (fill_tag_wr_set),
-    .fill_tag_wr_way_o    (fill_tag_wr_way),
-    .fill_tag_wr_tag_o    (fill_tag_wr_tag),
-    .fill_tag_wr_state_o  (fill_tag_wr_state),
-    .fill_tag_wr_r_o      (fill_tag_wr_r),
-    .fill_tag_wr_gnt_i    (fill_tag_wr_gnt),
-    .victim_inval_valid_o (victim_inval_valid),
-    .victim_inval_set_o   (victim_inval_set),
-    .victim_inval_way_o   (victim_inval_way),
-    .clean_ack_valid_o    (clean_ack_valid),
-    .clean_ack_set_o      (clean_ack_set),
-    .clean_ack_way_o      (clean_ack_way),
-    .fill_data_req_o      (fill_data_req),
-    .fill_data_we_o       (fill_data_we),
-    .fill_data_way_o      (fill_data_way),
-    .fill_data_row_o      (fill_data_row),
-    .fill_data_wdata_o    (fill_data_wdata),
-    .fill_data_gnt_i      (fill_data_gnt),
-    .fill_data_rdata_i    (fill_data_rdata),
-    .snp_miss_line_i      (snp_miss_line),
-    .snp_wb_hit_o         (snp_wb_hit),
-    .snp_wb_id_o          (snp_wb_id),
-    .snp_mshr_hit_o       (snp_mshr_hit),
-    .snp_wb_rd_id_i       (snp_wb_rd_id),
-    .snp_wb_rd_data_o     (snp_wb_rd_data),
-    .snp_wb_rd_ready_o    (snp_wb_rd_ready),
-    .snp_wb_hold_i        (snp_wb_hold),
-    .snp_dat_valid_i      (snp_dat_valid),
-    .snp_dat_i            (snp_dat),
-    .snp_dat_ready_o      (snp_dat_ready),
-    .comp_ack_valid_o     (comp_ack_valid),
-    .comp_ack_id_o        (comp_ack_id),
-    .comp_ack_ready_i     (comp_ack_ready),
-    .victim_set_o         (victim_set),
-    .victim_busy_ways_i   (victim_busy_ways),
-    .tx_active_i          (tx_active),
-    .tx_abort_i           (tx_abort),
-    .victim_hold_i        (victim_hold),
-    .tx_busy_o            (tx_miss_busy),
-    .capacity_abort_o     (capacity_abort_req),
-    .sig_insert_valid_o   (sig_insert_valid),
-    .sig_insert_line_o    (sig_insert_line),
-    .fill_error_event_o   (fill_error_event),
-    .store_drop_event_o   (store_drop_event),
-    .mshr_busy_o          (mshr_busy)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_sync_n),
+      .link_up_i           (link_up),
+      .req_valid_o         (req_valid_o),
+      .req_o               (req_o),
+      .req_credit_i        (req_credit_i),
+      .fill_valid_i        (fill_valid_i),
+      .fill_i              (fill_i),
+      .fill_credit_o       (fill_credit_o),
+      .ack_valid_i         (ack_valid_i),
+      .ack_i               (ack_i),
+      .ack_credit_o        (ack_credit_o),
+      .dat_valid_o         (dat_valid_o),
+      .dat_o               (dat_o),
+      .dat_wb_credit_i     (dat_wb_credit_i),
+      .dat_snp_credit_i    (dat_snp_credit_i),
+      .line_state_i        (line_state),
+      .lru_state_i         (lru_state),
+      .ld_miss_valid_i     (ld_miss_valid),
+      .ld_miss_i           (ld_miss),
+      .ld_miss_room1_o     (ld_miss_room1),
+      .ld_miss_room2_o     (ld_miss_room2),
+      .dr_miss_valid_i     (dr_miss_valid),
+      .dr_miss_i           (dr_miss),
+      .dr_miss_ready_o     (dr_miss_ready),
+      .dr_miss_id_o        (dr_miss_id),
+      .fill_rsp_valid_o    (fill_rsp_valid),
+      .fill_rsp_o          (fill_rsp),
+      .fill_rsp_ready_i    (fill_rsp_ready),
+      .mshr_done_valid_o   (mshr_done_valid),
+      .mshr_done_id_o      (mshr_done_id),
+      .mshr_done_error_o   (mshr_done_error),
+      .sb_mshr_wait_i      (sb_mshr_wait),
+      .fill_tag_rd_req_o   (fill_tag_rd_req),
+      .fill_tag_rd_set_o   (fill_tag_rd_set),
+      .fill_tag_rd_gnt_i   (fill_tag_rd_gnt),
+      .fill_tag_rd_tags_i  (fill_tag_rd_tags),
+      .fill_tag_wr_req_o   (fill_tag_wr_req),
+      .fill_tag_wr_set_o   (fill_tag_wr_set),
+      .fill_tag_wr_way_o   (fill_tag_wr_way),
+      .fill_tag_wr_tag_o   (fill_tag_wr_tag),
+      .fill_tag_wr_state_o (fill_tag_wr_state),
+      .fill_tag_wr_r_o     (fill_tag_wr_r),
+      .fill_tag_wr_gnt_i   (fill_tag_wr_gnt),
+      .victim_inval_valid_o(victim_inval_valid),
+      .victim_inval_set_o  (victim_inval_set),
+      .victim_inval_way_o  (victim_inval_way),
+      .clean_ack_valid_o   (clean_ack_valid),
+      .clean_ack_set_o     (clean_ack_set),
+      .clean_ack_way_o     (clean_ack_way),
+      .fill_data_req_o     (fill_data_req),
+      .fill_data_we_o      (fill_data_we),
+      .fill_data_way_o     (fill_data_way),
+      .fill_data_row_o     (fill_data_row),
+      .fill_data_wdata_o   (fill_data_wdata),
+      .fill_data_gnt_i     (fill_data_gnt),
+      .fill_data_rdata_i   (fill_data_rdata),
+      .snp_miss_line_i     (snp_miss_line),
+      .snp_wb_hit_o        (snp_wb_hit),
+      .snp_wb_id_o         (snp_wb_id),
+      .snp_mshr_hit_o      (snp_mshr_hit),
+      .snp_wb_rd_id_i      (snp_wb_rd_id),
+      .snp_wb_rd_data_o    (snp_wb_rd_data),
+      .snp_wb_rd_ready_o   (snp_wb_rd_ready),
+      .snp_wb_hold_i       (snp_wb_hold),
+      .snp_dat_valid_i     (snp_dat_valid),
+      .snp_dat_i           (snp_dat),
+      .snp_dat_ready_o     (snp_dat_ready),
+      .comp_ack_valid_o    (comp_ack_valid),
+      .comp_ack_id_o       (comp_ack_id),
+      .comp_ack_ready_i    (comp_ack_ready),
+      .victim_set_o        (victim_set),
+      .victim_busy_ways_i  (victim_busy_ways),
+      .tx_active_i         (tx_active),
+      .tx_abort_i          (tx_abort),
+      .victim_hold_i       (victim_hold),
+      .tx_busy_o           (tx_miss_busy),
+      .capacity_abort_o    (capacity_abort_req),
+      .sig_insert_valid_o  (sig_insert_valid),
+      .sig_insert_line_o   (sig_insert_line),
+      .fill_error_event_o  (fill_error_event),
+      .store_drop_event_o  (store_drop_event),
+      .mshr_busy_o         (mshr_busy)
   );
 
   adl_snoop #(
-    .Cfg        (Cfg),
-    .fab_snp_t  (fab_snp_t),
-    .fab_rsp_t  (fab_rsp_t),
-    .fab_dat_t  (fab_dat_t)
+      .Cfg      (Cfg),
+      .fab_snp_t(fab_snp_t),
+      .fab_rsp_t(fab_rsp_t),
+      .fab_dat_t(fab_dat_t)
   ) u_snoop (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_sync_n),
-    .link_up_i            (link_up),
-    .snp_valid_i          (snp_valid_i),
-    .snp_i                (snp_i),
-    .snp_credit_o         (snp_credit_o),
-    .rsp_valid_o          (rsp_valid_o),
-    .rsp_o                (rsp_o),
-    .rsp_credit_i         (rsp_credit_i),
-    .line_state_i         (line_state),
-    .snp_tag_req_o        (snp_tag_req),
-    .snp_tag_set_o        (snp_tag_set),
-    .snp_tag_line_o       (snp_tag_line),
-    .snp_tag_hit_way_i    (snp_tag_hit_way),
-    .snp_update_valid_o   (snp_update_valid),
-    .snp_update_set_o     (snp_update_set),
-    .snp_update_way_o     (snp_update_way),
-    .snp_update_state_o   (snp_update_state),
-    .tag_starved_i        (tag_starved),
-    .snp_data_req_o       (snp_data_req),
-    .snp_data_way_o       (snp_data_way),
-    .snp_data_row_o       (snp_data_row),
-    .snp_data_rdata_i     (snp_data_rdata),
-    .dr_d1_valid_i        (dr_d1_valid),
-    .dr_d1_line_i         (dr_d1_line),
-    .dr_d2_valid_i        (dr_d2_valid),
-    .dr_d2_line_i         (dr_d2_line),
-    .ld_c1_tx_valid_i     (ld_c1_tx_valid),
-    .ld_c1_line_i         (ld_c1_line),
-    .ld_c2_tx_valid_i     (ld_c2_tx_valid),
-    .ld_c2_line_i         (ld_c2_line),
-    .snp_s2_valid_o       (snp_s2_valid),
-    .snp_s2_set_o         (snp_s2_set),
-    .snp_s2_way_o         (snp_s2_way),
-    .snp_s2_inval_o       (snp_s2_inval),
-    .snp_miss_line_o      (snp_miss_line),
-    .snp_wb_hit_i         (snp_wb_hit),
-    .snp_wb_id_i          (snp_wb_id),
-    .snp_mshr_hit_i       (snp_mshr_hit),
-    .snp_wb_rd_id_o       (snp_wb_rd_id),
-    .snp_wb_rd_data_i     (snp_wb_rd_data),
-    .snp_wb_rd_ready_i    (snp_wb_rd_ready),
-    .snp_wb_hold_o        (snp_wb_hold),
-    .snp_dat_valid_o      (snp_dat_valid),
-    .snp_dat_o            (snp_dat),
-    .snp_dat_ready_i      (snp_dat_ready),
-    .comp_ack_valid_i     (comp_ack_valid),
-    .comp_ack_id_i        (comp_ack_id),
-    .comp_ack_ready_o     (comp_ack_ready),
-    .victim_set_i         (victim_set),
-    .victim_busy_ways_o   (victim_busy_ways),
-    .sig_probe_line_o     (sig_probe_line),
-    .sig_hit_i            (sig_hit),
-    .tx_commit_i          (tx_commit),
-    .conflict_valid_o     (conflict_valid),
-    .conflict_cause_o     (conflict_cause),
-    .conflict_line_o      (conflict_line),
-    .conflict_pending_o   (conflict_pending)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .link_up_i         (link_up),
+      .snp_valid_i       (snp_valid_i),
+      .snp_i             (snp_i),
+      .snp_credit_o      (snp_credit_o),
+      .rsp_valid_o       (rsp_valid_o),
+      .rsp_o             (rsp_o),
+      .rsp_credit_i      (rsp_credit_i),
+      .line_state_i      (line_state),
+      .snp_tag_req_o     (snp_tag_req),
+      .snp_tag_set_o     (snp_tag_set),
+      .snp_tag_line_o    (snp_tag_line),
+      .snp_tag_hit_way_i (snp_tag_hit_way),
+      .snp_update_valid_o(snp_update_valid),
+      .snp_update_set_o  (snp_update_set),
+      .snp_update_way_o  (snp_update_way),
+      .snp_update_state_o(snp_update_state),
+      .tag_starved_i     (tag_starved),
+      .snp_data_req_o    (snp_data_req),
+      .snp_data_way_o    (snp_data_way),
+      .snp_data_row_o    (snp_data_row),
+      .snp_data_rdata_i  (snp_data_rdata),
+      .dr_d1_valid_i     (dr_d1_valid),
+      .dr_d1_line_i      (dr_d1_line),
+      .dr_d2_valid_i     (dr_d2_valid),
+      .dr_d2_line_i      (dr_d2_line),
+      .ld_c1_tx_valid_i  (ld_c1_tx_valid),
+      .ld_c1_line_i      (ld_c1_line),
+      .ld_c2_tx_valid_i  (ld_c2_tx_valid),
+      .ld_c2_line_i      (ld_c2_line),
+      .snp_s2_valid_o    (snp_s2_valid),
+      .snp_s2_set_o      (snp_s2_set),
+      .snp_s2_way_o      (snp_s2_way),
+      .snp_s2_inval_o    (snp_s2_inval),
+      .snp_miss_line_o   (snp_miss_line),
+      .snp_wb_hit_i      (snp_wb_hit),
+      .snp_wb_id_i       (snp_wb_id),
+      .snp_mshr_hit_i    (snp_mshr_hit),
+      .snp_wb_rd_id_o    (snp_wb_rd_id),
+      .snp_wb_rd_data_i  (snp_wb_rd_data),
+      .snp_wb_rd_ready_i (snp_wb_rd_ready),
+      .snp_wb_hold_o     (snp_wb_hold),
+      .snp_dat_valid_o   (snp_dat_valid),
+      .snp_dat_o         (snp_dat),
+      .snp_dat_ready_i   (snp_dat_ready),
+      .comp_ack_valid_i  (comp_ack_valid),
+      .comp_ack_id_i     (comp_ack_id),
+      .comp_ack_ready_o  (comp_ack_ready),
+      .victim_set_i      (victim_set),
+      .victim_busy_ways_o(victim_busy_ways),
+      .sig_probe_line_o  (sig_probe_line),
+      .sig_hit_i         (sig_hit),
+      .tx_commit_i       (tx_commit),
+      .conflict_valid_o  (conflict_valid),
+      .conflict_cause_o  (conflict_cause),
+      .conflict_line_o   (conflict_line),
+      .conflict_pending_o(conflict_pending)
   );
 
   adl_txc #(
-    .Cfg        (Cfg),
-    .ctrl_req_t (ctrl_req_t),
-    .ctrl_rsp_t (ctrl_rsp_t),
-    .abort_t    (abort_t)
+      .Cfg       (Cfg),
+      .ctrl_req_t(ctrl_req_t),
+      .ctrl_rsp_t(ctrl_rsp_t),
+      .abort_t   (abort_t)
   ) u_txc (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_sync_n),
-    .ctrl_req_valid_i   (ctrl_req_valid_i),
-    .ctrl_req_ready_o   (ctrl_req_ready_o),
-    .ctrl_req_i         (ctrl_req_i),
-    .ctrl_rsp_valid_o   (ctrl_rsp_valid_o),
-    .ctrl_rsp_o         (ctrl_rsp_o),
-    .abort_valid_o      (abort_valid_o),
-    .abort_ready_i      (abort_ready_i),
-    .abort_o            (abort_o),
-    .irq_i              (irq_i),
-    .sb_empty_i         (sb_empty),
-    .pipe_busy_i        (tx_pipe_busy),
-    .miss_busy_i        (tx_miss_busy),
-    .capacity_abort_i   (capacity_abort_req),
-    .conflict_valid_i   (conflict_valid),
-    .conflict_cause_i   (conflict_cause),
-    .conflict_pending_i (conflict_pending),
-    .drain_req_o        (drain_req),
-    .tx_active_o        (tx_active),
-    .tx_aborted_o       (tx_aborted),
-    .tx_commit_o        (tx_commit),
-    .tx_gang_clear_o    (tx_gang_clear),
-    .tx_abort_o         (tx_abort),
-    .victim_hold_o      (victim_hold),
-    .gate_en_o          (gate_en),
-    .tx_depth_o         (tx_depth),
-    .commit_event_o     (commit_event),
-    .abort_event_o      (abort_event),
-    .abort_cause_o      (abort_cause),
-    .abort_code_o       (abort_code)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .ctrl_req_valid_i  (ctrl_req_valid_i),
+      .ctrl_req_ready_o  (ctrl_req_ready_o),
+      .ctrl_req_i        (ctrl_req_i),
+      .ctrl_rsp_valid_o  (ctrl_rsp_valid_o),
+      .ctrl_rsp_o        (ctrl_rsp_o),
+      .abort_valid_o     (abort_valid_o),
+      .abort_ready_i     (abort_ready_i),
+      .abort_o           (abort_o),
+      .irq_i             (irq_i),
+      .sb_empty_i        (sb_empty),
+      .pipe_busy_i       (tx_pipe_busy),
+      .miss_busy_i       (tx_miss_busy),
+      .capacity_abort_i  (capacity_abort_req),
+      .conflict_valid_i  (conflict_valid),
+      .conflict_cause_i  (conflict_cause),
+      .conflict_pending_i(conflict_pending),
+      .drain_req_o       (drain_req),
+      .tx_active_o       (tx_active),
+      .tx_aborted_o      (tx_aborted),
+      .tx_commit_o       (tx_commit),
+      .tx_gang_clear_o   (tx_gang_clear),
+      .tx_abort_o        (tx_abort),
+      .victim_hold_o     (victim_hold),
+      .gate_en_o         (gate_en),
+      .tx_depth_o        (tx_depth),
+      .commit_event_o    (commit_event),
+      .abort_event_o     (abort_event),
+      .abort_cause_o     (abort_cause),
+      .abort_code_o      (abort_code)
   );
 
   if (Cfg.SigEnable) begin : gen_sig
     adl_sig #(
-      .Cfg  (Cfg)
+        .Cfg(Cfg)
     ) u_sig (
-      .clk_i            (clk_rw),
-      .rst_ni           (rst_sync_n),
-      .insert_valid_i   (sig_insert_valid),
-      .insert_line_i    (sig_insert_line),
-      .probe_line_i     (sig_probe_line),
-      .probe_hit_o      (sig_hit),
-      .clear_i          (tx_gang_clear | tx_abort)
+        .clk_i         (clk_rw),
+        .rst_ni        (rst_sync_n),
+        .insert_valid_i(sig_insert_valid),
+        .insert_line_i (sig_insert_line),
+        .probe_line_i  (sig_probe_line),
+        .probe_hit_o   (sig_hit),
+        .clear_i       (tx_gang_clear | tx_abort)
     );
   end else begin : gen_no_sig
     logic unused_sig;
@@ -699,33 +699,33 @@ module adl_l1
   end
 
   adl_regs #(
-    .Cfg  (Cfg)
+      .Cfg(Cfg)
   ) u_regs (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_sync_n),
-    .psel_i             (psel_i),
-    .penable_i          (penable_i),
-    .pwrite_i           (pwrite_i),
-    .paddr_i            (paddr_i),
-    .pwdata_i           (pwdata_i),
-    .prdata_o           (prdata_o),
-    .pready_o           (pready_o),
-    .pslverr_o          (pslverr_o),
-    .tx_active_i        (tx_active),
-    .tx_depth_i         (tx_depth),
-    .commit_event_i     (commit_event),
-    .abort_event_i      (abort_event),
-    .abort_cause_i      (abort_cause),
-    .abort_code_i       (abort_code),
-    .conflict_line_i    (conflict_line),
-    .fill_error_event_i (fill_error_event),
-    .store_drop_event_i (store_drop_event),
-    .ld_accept_i        (ld_accept),
-    .st_accept_i        (st_accept),
-    .data_enables_i     (data_enables),
-    .tag_enables_i      (tag_enables),
-    .gate_en_i          (gate_en),
-    .mshr_busy_i        (mshr_busy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .psel_i            (psel_i),
+      .penable_i         (penable_i),
+      .pwrite_i          (pwrite_i),
+      .paddr_i           (paddr_i),
+      .pwdata_i          (pwdata_i),
+      .prdata_o          (prdata_o),
+      .pready_o          (pready_o),
+      .pslverr_o         (pslverr_o),
+      .tx_active_i       (tx_active),
+      .tx_depth_i        (tx_depth),
+      .commit_event_i    (commit_event),
+      .abort_event_i     (abort_event),
+      .abort_cause_i     (abort_cause),
+      .abort_code_i      (abort_code),
+      .conflict_line_i   (conflict_line),
+      .fill_error_event_i(fill_error_event),
+      .store_drop_event_i(store_drop_event),
+      .ld_accept_i       (ld_accept),
+      .st_accept_i       (st_accept),
+      .data_enables_i    (data_enables),
+      .tag_enables_i     (tag_enables),
+      .gate_en_i         (gate_en),
+      .mshr_busy_i       (mshr_busy)
   );
 
 endmodule

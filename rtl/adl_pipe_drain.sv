@@ -116,7 +116,8 @@ module adl_pipe_drain
   // d0: tag copy 1 read
   logic d0_advance;
 
-  assign dr_tag_req_o = d0_valid_q & ~tx_abort_i;
+  // copy 1 is read only when d1 frees, so the compare in the next cycle is this entry's
+  assign dr_tag_req_o = d0_valid_q & ~tx_abort_i & d1_free;
   assign dr_tag_set_o = entry_row_i[d0_entry_q][RowSelWidth+:SetWidth];
   assign d0_advance   = dr_tag_req_o & dr_tag_gnt_i & d1_free;
   assign pick_ready_o = ~tx_abort_i & (~d0_valid_q | d0_advance);
@@ -319,10 +320,18 @@ module adl_pipe_drain
   else $error("one entry in d1 and d2");
 
   a_d1_tag_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   d1_valid_q && d1_first_q |-> $past(dr_tag_req_o && dr_tag_gnt_i) &&
-                   $past(dr_tag_set_o) == line_set(dr_tag_line_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) d1_valid_q && d1_first_q |-> $past(
+      dr_tag_req_o && dr_tag_gnt_i
+  ) && $past(
+      dr_tag_set_o
+  ) == line_set(
+      dr_tag_line_o
+  ))
   else $error("drain in its first d1 cycle without a tag read of its set");
+
+  a_tag_read_advances :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_tag_req_o && dr_tag_gnt_i |-> d0_advance)
+  else $error("granted tag read without the entry entering d1");
 
   a_d1_retry_has_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni) d1_valid_q && !d1_first_q |-> $onehot(

@@ -140,7 +140,8 @@ module adl_pipe_load
   assign c0_valid = hold_valid_q | in_accept;
   assign c0_req = hold_valid_q ? hold_req_q : ld_req_i;
   assign c0_tx = (hold_valid_q ? hold_tx_q : tx_active_i) & ~tx_abort_i;
-  assign ld_tag_req_o = c0_valid;
+  // copy 0 is read only when c1 frees, so the compare in the next cycle is this load's
+  assign ld_tag_req_o = c0_valid & c1_free;
   assign ld_tag_set_o = c0_req.addr[DwSelWidth+:SetWidth];
   assign c0_advance = c0_valid & ld_tag_gnt_i & c1_free;
 
@@ -379,10 +380,16 @@ module adl_pipe_load
   else $error("load miss handed over without room in the miss unit");
 
   a_c1_tag_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   c1_valid_q && c1_first_q |-> $past(ld_tag_req_o && ld_tag_gnt_i) &&
-                   $past(ld_tag_set_o) == c1_set)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) c1_valid_q && c1_first_q |-> $past(
+      ld_tag_req_o && ld_tag_gnt_i
+  ) && $past(
+      ld_tag_set_o
+  ) == c1_set)
   else $error("load in its first c1 cycle without a tag read of its set");
+
+  a_tag_read_advances :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_tag_req_o && ld_tag_gnt_i |-> c0_advance)
+  else $error("granted tag read without the load entering c1");
 
   a_hit_way_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) c1_valid_q && c1_first_q |-> $onehot0(

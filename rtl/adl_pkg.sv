@@ -62,41 +62,41 @@ package adl_pkg;
   } adl_cfg_t;
 
   localparam adl_cfg_t AdlBaseCfg = '{
-    PaWidth: 44,
-    Sets: 64,
-    Ways: 8,
-    LineBytes: 64,
-    MshrEntries: 8,
-    LoadWaitEntries: 32,
-    OverlayEntries: 4,
-    StoreBufferEntries: 8,
-    WriteBackEntries: 4,
-    FillBufferEntries: 2,
-    SnoopQueueEntries: 4,
-    MaxNesting: 7,
-    SigEnable: 1'b0,
-    SigBits: 2048,
-    SigHashes: 4,
-    LoadIdWidth: 6
+      PaWidth: 44,
+      Sets: 64,
+      Ways: 8,
+      LineBytes: 64,
+      MshrEntries: 8,
+      LoadWaitEntries: 32,
+      OverlayEntries: 4,
+      StoreBufferEntries: 8,
+      WriteBackEntries: 4,
+      FillBufferEntries: 2,
+      SnoopQueueEntries: 4,
+      MaxNesting: 7,
+      SigEnable: 1'b0,
+      SigBits: 2048,
+      SigHashes: 4,
+      LoadIdWidth: 6
   };
 
   localparam adl_cfg_t AdlSigCfg = '{
-    PaWidth: 44,
-    Sets: 64,
-    Ways: 8,
-    LineBytes: 64,
-    MshrEntries: 8,
-    LoadWaitEntries: 32,
-    OverlayEntries: 4,
-    StoreBufferEntries: 8,
-    WriteBackEntries: 4,
-    FillBufferEntries: 2,
-    SnoopQueueEntries: 4,
-    MaxNesting: 7,
-    SigEnable: 1'b1,
-    SigBits: 2048,
-    SigHashes: 4,
-    LoadIdWidth: 6
+      PaWidth: 44,
+      Sets: 64,
+      Ways: 8,
+      LineBytes: 64,
+      MshrEntries: 8,
+      LoadWaitEntries: 32,
+      OverlayEntries: 4,
+      StoreBufferEntries: 8,
+      WriteBackEntries: 4,
+      FillBufferEntries: 2,
+      SnoopQueueEntries: 4,
+      MaxNesting: 7,
+      SigEnable: 1'b1,
+      SigBits: 2048,
+      SigHashes: 4,
+      LoadIdWidth: 6
   };
 
   // line state
@@ -169,9 +169,7 @@ package adl_pkg;
     logic [AbortCodeWidth-1:0] code;
   } adl_ctrl_rsp_t;
 
-  typedef struct packed {
-    adl_cause_e cause;
-  } adl_abort_t;
+  typedef struct packed {adl_cause_e cause;} adl_abort_t;
 
   // fabric port
   typedef enum logic [1:0] {
@@ -209,9 +207,7 @@ package adl_pkg;
     logic [LineBits-1:0]   data;
   } adl_fab_fill_t;
 
-  typedef struct packed {
-    logic [TxnIdWidth-1:0] id;
-  } adl_fab_ack_t;
+  typedef struct packed {logic [TxnIdWidth-1:0] id;} adl_fab_ack_t;
 
   typedef struct packed {
     adl_snp_op_e              op;

@@ -402,12 +402,14 @@ module adl_tag
   // assertions
   logic                fill_row_held_q;
   logic [SetWidth-1:0] fill_row_set_q;
+  logic [SetWidth-1:0] ld_set_q;
   logic [SetWidth-1:0] copy1_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_row_held_q <= 1'b0;
       fill_row_set_q <= '0;
+      ld_set_q <= '0;
       copy1_set_q <= '0;
     end else begin
       if (fill_rd_gnt) begin
@@ -416,6 +418,7 @@ module adl_tag
       end else if (fill_wr_gnt) begin
         fill_row_held_q <= 1'b0;
       end
+      ld_set_q <= ld_tag_set_i;
       copy1_set_q <= copy1_addr;
     end
   end
@@ -425,8 +428,24 @@ module adl_tag
   ))
   else $error("copy 1 given to two users");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ld_tag_hit_way_o))
+  else $error("load compare hit in two ways");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(dr_tag_hit_way_o))
+  else $error("drain compare hit in two ways");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(snp_tag_hit_way_o))
   else $error("snoop compare hit in two ways");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_rd_q |-> line_set(
+      ld_tag_line_i
+  ) == ld_set_q)
+  else $error("load compare line is not in the set read");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_rd_q |-> line_set(
+      dr_tag_line_i
+  ) == copy1_set_q)
+  else $error("drain compare line is not in the set read");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) snp_rd_q |-> line_set(
       snp_tag_line_i

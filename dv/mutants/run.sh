@@ -19,7 +19,16 @@ if [ "${1:-}" = "--one" ]; then
   rm -rf "$dir"
   mkdir -p "$dir"
   tar -C . --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
+  # the drawn line may have moved since the draw: follow its text when it is unique
   if [ "$(sed -n "${line}p" "$dir/$file")" != "$old" ]; then
+    matches=$(OLD_TEXT="$old" awk '$0 == ENVIRON["OLD_TEXT"] { print NR }' "$dir/$file")
+    if [ "$(printf '%s\n' "$matches" | grep -c .)" -eq 1 ]; then
+      line=$matches
+    else
+      line=0
+    fi
+  fi
+  if [ "$line" -eq 0 ]; then
     status=line-gone
   else
     NEW_TEXT="$new" awk -v target="$line" 'NR == target { print ENVIRON["NEW_TEXT"]; next } { print }' \
