@@ -301,18 +301,48 @@ coverage:
 	@echo "coverage: $$(wc -l < build/cov/uncovered) cover point(s) never hit"; [ ! -s build/cov/uncovered ]
 
 formal:
-	@command -v sby > /dev/null || { echo "formal: sby not found on PATH"; exit 1; }
+	@for tool in sby yosys yosys-smtbmc yices-smt2 timeout; do \
+	  command -v $$tool > /dev/null || { echo "formal: $$tool not found on PATH"; exit 1; }; \
+	done
 	@proofs="$(wildcard dv/formal/*.sby)"; \
 	[ -n "$$proofs" ] || { echo "formal: no proofs in dv/formal"; exit 1; }; \
+	limit=$(or $(FORMAL_TIMEOUT),600); \
+	option() { awk -v task="$$2" -v key="$$1" ' \
+	  /^\[/ { section = $$0; next } \
+	  section == "[options]" { \
+	    line = $$0; \
+	    if (index(line, task ": ") == 1) line = substr(line, length(task) + 3); \
+	    else if (line ~ /^[A-Za-z0-9_]+: /) next; \
+	    if (split(line, field, " ") >= 2 && field[1] == key) value = field[2] \
+	  } \
+	  END { print value }' $$3; }; \
 	mkdir -p build/formal; status=0; \
 	for proof in $$proofs; do \
 	  name=$$(basename $$proof .sby); \
-	  rc=0; sby -f -d build/formal/$$name $$proof > build/formal/$$name.log 2>&1 || rc=$$?; \
-	  if [ $$rc -eq 0 ] && [ -f build/formal/$$name/PASS ]; then \
-	    echo "formal: $$name passed"; \
-	  else \
-	    tail -20 build/formal/$$name.log; echo "formal: $$name FAILED (exit $$rc)"; status=1; \
-	  fi; \
+	  tasks=$$(awk '/^\[/ { section = $$0; next } section == "[tasks]" && NF { print $$1 }' $$proof); \
+	  for task in $${tasks:-none}; do \
+	    if [ $$task = none ]; then id=$$name; task_arg=; else id=$$name.$$task; task_arg=$$task; fi; \
+	    dir=build/formal/$$id; \
+	    mode=$$(option mode "$$task" $$proof); \
+	    depth=$$(option depth "$$task" $$proof); \
+	    rc=0; \
+	    timeout $$limit sby -f -d $$dir $$proof $$task_arg > build/formal/$$id.log 2>&1 || rc=$$?; \
+	    result=$$(awk '{ print $$1 }' $$dir/status 2>/dev/null || true); \
+	    seconds=$$(awk '{ print $$3 }' $$dir/status 2>/dev/null || true); \
+	    if [ $$rc -eq 0 ] && [ "$$result" = PASS ] && [ -f $$dir/PASS ]; then \
+	      case $$mode in \
+	        prove) echo "formal: $$id proved, unbounded ($${seconds} s)";; \
+	        bmc) echo "formal: $$id passed, bounded to depth $$depth ($${seconds} s)";; \
+	        cover) echo "formal: $$id every cover point reached within depth $$depth ($${seconds} s)";; \
+	        *) echo "formal: $$id passed in unknown mode '$$mode'"; status=1;; \
+	      esac; \
+	    else \
+	      tail -20 build/formal/$$id.log; \
+	      if [ $$rc -eq 124 ]; then result="timed out after $$limit s"; fi; \
+	      echo "formal: $$id FAILED ($${result:-no status}, exit $$rc, log build/formal/$$id.log)"; \
+	      status=1; \
+	    fi; \
+	  done; \
 	done; \
 	exit $$status
 

@@ -472,4 +472,80 @@ module adl_miss
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(dr_miss_valid_i && dr_miss_i.tx) || tx_active_i);
 
+  // per mshr id, from its request: fill seen, COMP_ACK sent, mshr_done raised
+  logic [MshrNum-1:0] fill_seen_q;
+  logic [MshrNum-1:0] fill_error_q;
+  logic [MshrNum-1:0] fill_acked_q;
+  logic [MshrNum-1:0] fill_done_q;
+  logic [MshrNum-1:0] fill_held;
+  logic [MshrIdW-1:0] fill_id;
+  logic               comp_ack_now;
+
+  assign fill_id      = fill_i.id[MshrIdW-1:0];
+  assign comp_ack_now = comp_ack_valid_o && comp_ack_ready_i;
+
+  always_comb begin
+    fill_held = '0;
+    for (int f = 0; f < FillNum; f++) begin
+      if (fb_valid[f]) begin
+        fill_held[fb_mshr[f]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_seen_q  <= '0;
+      fill_error_q <= '0;
+      fill_acked_q <= '0;
+      fill_done_q  <= '0;
+    end else begin
+      for (int m = 0; m < MshrNum; m++) begin
+        if (mshr_req_sent_valid && mshr_req_id == MshrIdW'(m)) begin
+          fill_seen_q[m]  <= 1'b0;
+          fill_acked_q[m] <= 1'b0;
+          fill_done_q[m]  <= 1'b0;
+        end
+        if (fill_valid_i && fill_id == MshrIdW'(m)) begin
+          fill_seen_q[m]  <= 1'b1;
+          fill_error_q[m] <= fill_i.error;
+        end
+        if (comp_ack_now && comp_ack_id_o == MshrIdW'(m)) begin
+          fill_acked_q[m] <= 1'b1;
+        end
+        if (mshr_done_valid_o && mshr_done_id_o == MshrIdW'(m)) begin
+          fill_done_q[m] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_req_after_comp_ack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !mshr_req_sent_valid || !fill_seen_q[mshr_req_id] || fill_acked_q[mshr_req_id]);
+
+  a_comp_ack_per_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !comp_ack_now || (fill_seen_q[comp_ack_id_o] && !fill_acked_q[comp_ack_id_o]));
+
+  a_done_per_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !mshr_done_valid_o ||
+    (fill_seen_q[mshr_done_id_o] && !fill_done_q[mshr_done_id_o] &&
+     (mshr_done_error_o == fill_error_q[mshr_done_id_o])));
+
+  a_free_after_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !free_valid ||
+    (fill_seen_q[free_id] &&
+     (fill_acked_q[free_id] || (comp_ack_now && comp_ack_id_o == free_id)) &&
+     (fill_done_q[free_id] || (mshr_done_valid_o && mshr_done_id_o == free_id))));
+
+  for (genvar m = 0; m < MshrNum; m++) begin : gen_fill_checks
+    a_fill_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(fill_seen_q[m] && !(fill_acked_q[m] && fill_done_q[m])) ||
+      (mshr_valid[m] && fill_held[m]));
+  end
+
 endmodule

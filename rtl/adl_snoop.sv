@@ -651,4 +651,24 @@ module adl_snoop
     snp_update_valid_o |-> snp_update_state_o != MesiM && snp_update_state_o != MesiE)
   else $error("snoop update raises a line state");
 
+  // SNP_INVAL is answered I and a hit line goes to I at the next edge
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_inval |-> s1_new_state == MesiI)
+  else $error("SNP_INVAL answered with the line still held");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_inval && s1_hit && s1_mesi != MesiI |=>
+    snp_update_valid_o && snp_update_state_o == MesiI &&
+    snp_update_set_o == $past(
+      s1_set
+  ) && snp_update_way_o == $past(
+      s1_way
+  ))
+  else $error("SNP_INVAL hit left the line valid");
+
+  // one SNP_RSP per accepted snoop
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_o && rsp_snoop_q |-> busy_q[rsp_entry_q] && !rsp_done_q[rsp_entry_q])
+  else $error("second SNP_RSP for one snoop");
+
 endmodule

@@ -485,4 +485,45 @@ module adl_tag
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|invalid_with_rw))
   else $error("invalid line with R or W set");
 
+  // a fill installs a line that no other valid way of its set holds
+  logic [NumWays-1:0] install_clash;
+
+  always_comb begin
+    for (int way = 0; way < NumWays; way++) begin
+      install_clash[way] = WayWidth'(way) != fill_tag_wr_way_i &&
+                           mesi_q[fill_tag_wr_set_i][way] != MesiI &&
+                           fill_tag_rd_tags_o[way] == fill_tag_wr_tag_i;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_wr_gnt |-> install_clash == '0)
+  else $error("fill installs a line already held in its set");
+
+  // a snoop update to I is not undone by another writer of the same cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_update_valid_i && snp_update_state_i == MesiI |=>
+    mesi_q[$past(
+      snp_update_set_i
+  )][$past(
+      snp_update_way_i
+  )] == MesiI && !r_q[$past(
+      snp_update_set_i
+  )][$past(
+      snp_update_way_i
+  )] && !w_q[$past(
+      snp_update_set_i
+  )][$past(
+      snp_update_way_i
+  )])
+  else $error("line valid or marked after a snoop update to I");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_update_valid_i && snp_update_state_i == MesiS |=>
+    mesi_q[$past(
+      snp_update_set_i
+  )][$past(
+      snp_update_way_i
+  )] inside {MesiI, MesiS})
+  else $error("line above S after a snoop update to S");
+
 endmodule

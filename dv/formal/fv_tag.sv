@@ -1,0 +1,291 @@
+module fv_tag
+  import adl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                     ld_tag_req_i,
+    input logic [     SetWidth-1:0] ld_tag_set_i,
+    input logic [LineAddrWidth-1:0] ld_tag_line_i,
+    input logic                     ld_touch_valid_i,
+    input logic [     SetWidth-1:0] ld_touch_set_i,
+    input logic [     WayWidth-1:0] ld_touch_way_i,
+    input logic                     ld_touch_tx_i,
+
+    input logic                     dr_tag_req_i,
+    input logic [     SetWidth-1:0] dr_tag_set_i,
+    input logic [LineAddrWidth-1:0] dr_tag_line_i,
+    input logic                     dr_write_valid_i,
+    input logic [     SetWidth-1:0] dr_write_set_i,
+    input logic [     WayWidth-1:0] dr_write_way_i,
+    input logic                     dr_write_tx_i,
+
+    input logic                          snp_tag_req_i,
+    input logic      [     SetWidth-1:0] snp_tag_set_i,
+    input logic      [LineAddrWidth-1:0] snp_tag_line_i,
+    input logic                          snp_update_valid_i,
+    input logic      [     SetWidth-1:0] snp_update_set_i,
+    input logic      [     WayWidth-1:0] snp_update_way_i,
+    input adl_mesi_e                     snp_update_state_i,
+
+    input logic                     fill_tag_rd_req_i,
+    input logic      [SetWidth-1:0] fill_tag_rd_set_i,
+    input logic                     fill_tag_wr_req_i,
+    input logic      [SetWidth-1:0] fill_tag_wr_set_i,
+    input logic      [WayWidth-1:0] fill_tag_wr_way_i,
+    input logic      [TagWidth-1:0] fill_tag_wr_tag_i,
+    input adl_mesi_e                fill_tag_wr_state_i,
+    input logic                     fill_tag_wr_r_i,
+    input logic                     victim_inval_valid_i,
+    input logic      [SetWidth-1:0] victim_inval_set_i,
+    input logic      [WayWidth-1:0] victim_inval_way_i,
+    input logic                     clean_ack_valid_i,
+    input logic      [SetWidth-1:0] clean_ack_set_i,
+    input logic      [WayWidth-1:0] clean_ack_way_i,
+
+    input logic tx_gang_clear_i,
+    input logic tx_gang_inval_i
+);
+
+  typedef logic [NumWays-1:0][TagWidth-1:0] tag_row_t;
+
+  // unit under proof, with the read and write set clock never gated
+  adl_line_state_t [NumSets-1:0][NumWays-1:0] line_state;
+  logic            [NumSets-1:0][LruBits-1:0] lru_state;
+  logic                                       ld_tag_gnt;
+  logic            [NumWays-1:0]              ld_tag_hit_way;
+  logic                                       dr_tag_gnt;
+  logic            [NumWays-1:0]              dr_tag_hit_way;
+  logic            [NumWays-1:0]              snp_tag_hit_way;
+  logic                                       tag_starved;
+  logic                                       fill_tag_rd_gnt;
+  tag_row_t                                   fill_tag_rd_tags;
+  logic                                       fill_tag_wr_gnt;
+  logic            [        1:0]              tag_enables;
+
+  adl_tag #(
+      .Cfg(AdlBaseCfg)
+  ) u_dut (
+      .clk_i               (clk_i),
+      .clk_rw_i            (clk_i),
+      .rst_ni              (rst_ni),
+      .line_state_o        (line_state),
+      .lru_state_o         (lru_state),
+      .ld_tag_req_i        (ld_tag_req_i),
+      .ld_tag_set_i        (ld_tag_set_i),
+      .ld_tag_gnt_o        (ld_tag_gnt),
+      .ld_tag_line_i       (ld_tag_line_i),
+      .ld_tag_hit_way_o    (ld_tag_hit_way),
+      .ld_touch_valid_i    (ld_touch_valid_i),
+      .ld_touch_set_i      (ld_touch_set_i),
+      .ld_touch_way_i      (ld_touch_way_i),
+      .ld_touch_tx_i       (ld_touch_tx_i),
+      .dr_tag_req_i        (dr_tag_req_i),
+      .dr_tag_set_i        (dr_tag_set_i),
+      .dr_tag_gnt_o        (dr_tag_gnt),
+      .dr_tag_line_i       (dr_tag_line_i),
+      .dr_tag_hit_way_o    (dr_tag_hit_way),
+      .dr_write_valid_i    (dr_write_valid_i),
+      .dr_write_set_i      (dr_write_set_i),
+      .dr_write_way_i      (dr_write_way_i),
+      .dr_write_tx_i       (dr_write_tx_i),
+      .snp_tag_req_i       (snp_tag_req_i),
+      .snp_tag_set_i       (snp_tag_set_i),
+      .snp_tag_line_i      (snp_tag_line_i),
+      .snp_tag_hit_way_o   (snp_tag_hit_way),
+      .snp_update_valid_i  (snp_update_valid_i),
+      .snp_update_set_i    (snp_update_set_i),
+      .snp_update_way_i    (snp_update_way_i),
+      .snp_update_state_i  (snp_update_state_i),
+      .tag_starved_o       (tag_starved),
+      .fill_tag_rd_req_i   (fill_tag_rd_req_i),
+      .fill_tag_rd_set_i   (fill_tag_rd_set_i),
+      .fill_tag_rd_gnt_o   (fill_tag_rd_gnt),
+      .fill_tag_rd_tags_o  (fill_tag_rd_tags),
+      .fill_tag_wr_req_i   (fill_tag_wr_req_i),
+      .fill_tag_wr_set_i   (fill_tag_wr_set_i),
+      .fill_tag_wr_way_i   (fill_tag_wr_way_i),
+      .fill_tag_wr_tag_i   (fill_tag_wr_tag_i),
+      .fill_tag_wr_state_i (fill_tag_wr_state_i),
+      .fill_tag_wr_r_i     (fill_tag_wr_r_i),
+      .fill_tag_wr_gnt_o   (fill_tag_wr_gnt),
+      .victim_inval_valid_i(victim_inval_valid_i),
+      .victim_inval_set_i  (victim_inval_set_i),
+      .victim_inval_way_i  (victim_inval_way_i),
+      .clean_ack_valid_i   (clean_ack_valid_i),
+      .clean_ack_set_i     (clean_ack_set_i),
+      .clean_ack_way_i     (clean_ack_way_i),
+      .tx_gang_clear_i     (tx_gang_clear_i),
+      .tx_gang_inval_i     (tx_gang_inval_i),
+      .tag_enables_o       (tag_enables)
+  );
+
+  // reset in the first cycle
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  fv_assume u_reset_first (.cond_i(!first_q || !rst_ni));
+
+  // the set held by both macro models, picked once by the solver
+  logic     [SetWidth-1:0] watch_set;
+  tag_row_t                copy0_word;
+  tag_row_t                copy1_word;
+
+  assign watch_set  = u_dut.u_copy1.gen_64x256.u_macro.watch_addr;
+  assign copy0_word = u_dut.u_copy0.gen_64x256.u_macro.word_q;
+  assign copy1_word = u_dut.u_copy1.gen_64x256.u_macro.word_q;
+
+  fv_assume u_same_word (.cond_i(u_dut.u_copy0.gen_64x256.u_macro.watch_addr == watch_set));
+
+  // fill engine contract: a tag write follows a fill read of its set with no
+  // fill write between, and puts a tag that no other valid way of the set
+  // holds in the row it read
+  logic                held_q;
+  logic [SetWidth-1:0] held_set_q;
+  logic [ NumWays-1:0] install_clash;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q     <= 1'b0;
+      held_set_q <= '0;
+    end else if (fill_tag_rd_gnt) begin
+      held_q     <= 1'b1;
+      held_set_q <= fill_tag_rd_set_i;
+    end else if (fill_tag_wr_gnt) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      install_clash[w] = WayWidth'(w) != fill_tag_wr_way_i &&
+                         line_state[fill_tag_wr_set_i][w].mesi != MesiI &&
+                         fill_tag_rd_tags[w] == fill_tag_wr_tag_i;
+    end
+  end
+
+  fv_assume u_fill_after_read (
+      .cond_i(!fill_tag_wr_req_i || (held_q && fill_tag_wr_set_i == held_set_q))
+  );
+  fv_assume u_fill_new_line (.cond_i(!fill_tag_wr_gnt || install_clash == '0));
+  fv_assume u_fill_valid_state (.cond_i(!fill_tag_wr_req_i || fill_tag_wr_state_i != MesiI));
+
+  // drain writes only hit E or M lines, snoops only ask for S or I
+  fv_assume u_drain_owned (
+      .cond_i(!dr_write_valid_i ||
+                                   line_state[dr_write_set_i][dr_write_way_i].mesi == MesiE ||
+                                   line_state[dr_write_set_i][dr_write_way_i].mesi == MesiM)
+  );
+  fv_assume u_snoop_lowers (
+      .cond_i(!snp_update_valid_i || snp_update_state_i == MesiS || snp_update_state_i == MesiI)
+  );
+
+  // one line is never held in two valid ways of a set, in either copy
+  logic [NumWays-1:0][NumWays-1:0] twice;
+  logic [NumWays-1:0]              copies_differ;
+
+  always_comb begin
+    for (int i = 0; i < NumWays; i++) begin
+      for (int j = 0; j < NumWays; j++) begin
+        twice[i][j] = i < j && line_state[watch_set][i].mesi != MesiI &&
+                      line_state[watch_set][j].mesi != MesiI && copy1_word[i] == copy1_word[j];
+      end
+      copies_differ[i] = line_state[watch_set][i].mesi != MesiI && copy0_word[i] != copy1_word[i];
+    end
+  end
+
+  fv_assert p_no_duplicate (
+      .rst_ni(rst_ni),
+      .cond_i(twice == '0)
+  );
+
+  fv_assert p_copies_agree (
+      .rst_ni(rst_ni),
+      .cond_i(copies_differ == '0)
+  );
+
+  // the held row is the stored row of its set until the next fill write,
+  // which the induction needs alongside the properties above
+  logic     fill_rd_q;
+  tag_row_t held_row;
+
+  assign fill_rd_q = u_dut.fill_rd_q;
+  assign held_row  = fill_rd_q ? u_dut.copy1_rdata : u_dut.fill_row_q;
+
+  fv_assert p_held_row (
+      .rst_ni(rst_ni),
+      .cond_i(!(held_q && held_set_q == watch_set) || held_row == copy1_word)
+  );
+
+  fv_assert p_held_read (
+      .rst_ni(rst_ni),
+      .cond_i(!fill_rd_q || held_q)
+  );
+
+  // reachability
+  logic [NumWays-1:0] watch_valid;
+
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      watch_valid[w] = line_state[watch_set][w].mesi != MesiI;
+    end
+  end
+
+  fv_cover c_two_lines (
+      .rst_ni(rst_ni),
+      .cond_i($countones(watch_valid) >= 2)
+  );
+
+  fv_cover c_upgrade_in_place (
+      .rst_ni(rst_ni),
+      .cond_i(fill_tag_wr_gnt && fill_tag_wr_set_i == watch_set &&
+              watch_valid[fill_tag_wr_way_i] &&
+              fill_tag_rd_tags[fill_tag_wr_way_i] == fill_tag_wr_tag_i)
+  );
+
+  fv_cover c_snoop_inval_owned (
+      .rst_ni(rst_ni),
+      .cond_i(snp_update_valid_i && snp_update_state_i == MesiI && snp_update_set_i == watch_set &&
+              line_state[watch_set][snp_update_way_i].mesi == MesiM)
+  );
+
+  // a snoop update takes effect at the edge and is never undone by a writer
+  // of the same cycle
+  logic                           snoop_q;
+  adl_mesi_e                      snoop_state_q;
+  logic            [SetWidth-1:0] snoop_set_q;
+  logic            [WayWidth-1:0] snoop_way_q;
+  adl_line_state_t                snooped;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_q       <= 1'b0;
+      snoop_state_q <= MesiI;
+      snoop_set_q   <= '0;
+      snoop_way_q   <= '0;
+    end else begin
+      snoop_q       <= snp_update_valid_i;
+      snoop_state_q <= snp_update_state_i;
+      snoop_set_q   <= snp_update_set_i;
+      snoop_way_q   <= snp_update_way_i;
+    end
+  end
+
+  assign snooped = line_state[snoop_set_q][snoop_way_q];
+
+  fv_assert p_snoop_inval (
+      .rst_ni(rst_ni),
+      .cond_i(!(snoop_q && snoop_state_q == MesiI) ||
+              (snooped.mesi == MesiI && !snooped.r && !snooped.w))
+  );
+
+  fv_assert p_snoop_shared (
+      .rst_ni(rst_ni),
+      .cond_i(!(snoop_q && snoop_state_q == MesiS) ||
+              snooped.mesi == MesiS || snooped.mesi == MesiI)
+  );
+
+endmodule
