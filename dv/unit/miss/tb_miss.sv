@@ -354,6 +354,7 @@ module tb_miss;
   data_t     last_fill_data   [ line_t];
   bit        last_fill_error  [ line_t];
   bit        wb_expect        [ line_t];
+  int        fill_count       [ line_t];
   bit        tx_mark          [ line_t];
   int        wb_id_of         [ line_t];
 
@@ -375,6 +376,7 @@ module tb_miss;
     int                     id;
     bit                     bound;
     int                     gen;
+    bit                     tx;
   } store_t;
 
   load_t                      load_queue        [      $];
@@ -382,6 +384,7 @@ module tb_miss;
   store_t                     store_buffer      [      $];
   bit                         ld_busy           [LoadIds];
   load_t                      ld_info           [LoadIds];
+  int                         ld_fill_gen       [LoadIds];
   int                         loads_out;
   int                         overlays_out;
   bit                         load_issued_last;
@@ -461,6 +464,7 @@ module tb_miss;
     last_fill_data.delete();
     last_fill_error.delete();
     wb_expect.delete();
+    fill_count.delete();
     tx_mark.delete();
     wb_id_of.delete();
     load_queue.delete();
@@ -541,6 +545,13 @@ module tb_miss;
           fail("COMP_ACK of an E grant with stores bound");
       end
     end
+    // a transactional store waiting on an mshr is a transactional waiter
+    foreach (store_buffer[i]) begin
+      if (store_buffer[i].tx && store_buffer[i].waiting && !tx_busy) begin
+        fail($sformatf(
+             "tx_busy low while a transactional store waits on mshr %0d", store_buffer[i].id));
+      end
+    end
     if (fill_data_req && fill_data_we && busy_drv[fill_data_way]) fail("write to a busy way");
     if (fill_data_req && (fill_data_row[DataMacroAddrWidth-1:RowSelWidth] != victim_set)) begin
       fail("fill row outside victim_set");
@@ -550,7 +561,10 @@ module tb_miss;
   // home node receive side
   function automatic void hn_receive();
     int id;
-    if (tx_abort) tx_mark.delete();
+    if (tx_abort) begin
+      tx_mark.delete();
+      foreach (store_buffer[i]) store_buffer[i].tx = 1'b0;
+    end
     if (req_valid) begin
       if (hn_req_credits == 0) fail("REQ without a credit");
       hn_req_credits--;
@@ -563,6 +577,18 @@ module tb_miss;
           if (wb_expect.exists(req.addr)) fail("read sent while a write-back of the line waits");
           for (int m = 0; m < MshrNum; m++) begin
             if (hn_id_busy[m] && (hn_id_line[m] == req.addr)) fail("two reads for one line");
+          end
+          // A load sent before the last fill of the line belongs to an earlier mshr of the
+          // line, which is freed only after that load is answered. An answer on offer at
+          // fill_rsp counts as given.
+          for (int i = 0; i < LoadIds; i++) begin
+            if (fill_rsp_valid && (int'(fill_rsp.id) == i)) continue;
+            if (ld_busy[i] && (ld_info[i].line == req.addr) && fill_count.exists(
+                    req.addr
+                ) && (ld_fill_gen[i] < fill_count[req.addr])) begin
+              fail($sformatf(
+                   "read for line %h while load %0d of its previous fill waits", req.addr, i));
+            end
           end
           if ((tm_find(
                   req.addr
@@ -849,6 +875,8 @@ module tb_miss;
       fill.data  <= value;
       last_fill_data[hn_reads[pick].line]  = value;
       last_fill_error[hn_reads[pick].line] = hn_id_error[id];
+      if (!fill_count.exists(hn_reads[pick].line)) fill_count[hn_reads[pick].line] = 0;
+      fill_count[hn_reads[pick].line]++;
       fabric_out--;
       hn_reads.delete(pick);
     end
@@ -923,6 +951,7 @@ module tb_miss;
           void'(load_queue.pop_front());
           ld_busy[id] = 1'b1;
           ld_info[id] = info;
+          ld_fill_gen[id] = fill_count.exists(info.line) ? fill_count[info.line] : 0;
           loads_out++;
           if (info.mask != '0) overlays_out++;
           if (info.tx) tx_mark[info.line] = 1'b1;
@@ -975,7 +1004,7 @@ module tb_miss;
         dr_miss.line    <= store_buffer[drain_slot].line;
         dr_miss.upgrade <= way >= 0;
         dr_miss.way     <= (way >= 0) ? WayWidth'(way) : '0;
-        dr_miss.tx      <= 1'b0;
+        dr_miss.tx      <= store_buffer[drain_slot].tx;
       end
     end
   endfunction
@@ -1115,7 +1144,7 @@ module tb_miss;
     load_queue.push_back(info);
   endfunction
 
-  function automatic void push_store(input line_t line, input int row);
+  function automatic void push_store(input line_t line, input int row, input bit tx = 1'b0);
     store_t info;
     info.line    = line;
     info.row     = RowSelWidth'(row);
@@ -1125,6 +1154,7 @@ module tb_miss;
     info.id      = 0;
     info.bound   = 1'b0;
     info.gen     = 0;
+    info.tx      = tx;
     store_queue.push_back(info);
   endfunction
 
@@ -1593,6 +1623,118 @@ module tb_miss;
     hn_latency = 12;
   endtask
 
+  // transactional stores that join or allocate an mshr make it a transactional waiter
+  task automatic test_tx_store();
+    line_t line = make_line(7100, 23);
+    int start;
+    int id;
+    $display("[%0d] test_tx_store", cycle);
+    busy_pct          = 0;
+    hold_pct          = 0;
+    hn_latency        = 60;
+    hn_latency_jitter = 0;
+    tx_active         = 1'b1;
+
+    // join: a plain load miss holds the mshr, the transactional store waits on it
+    push_load(line, 0, 8'h00);
+    start = cycle;
+    while (read_id_of(
+        line
+    ) < 0) begin
+      @(posedge clk);
+      if (cycle - start > 200) fail("read of the load miss not sent");
+    end
+    id = read_id_of(line);
+    if (tx_busy) fail("tx_busy for a plain load miss");
+    push_store(line, 1, 1'b1);
+    start = cycle;
+    while (!(store_buffer.size() > 0 && store_buffer[0].waiting)) begin
+      @(posedge clk);
+      if (cycle - start > 200) fail("transactional store did not join the mshr");
+    end
+    if (store_buffer[0].id != id) fail("test setup: the store did not join the load miss");
+    wait_idle(2000, "transactional join");
+    if (tx_busy) fail("tx_busy with no transactional waiter left");
+
+    // allocation by the transactional store itself
+    push_store(make_line(7101, 24), 2, 1'b1);
+    start = cycle;
+    while (!(store_buffer.size() > 0 && store_buffer[0].waiting)) begin
+      @(posedge clk);
+      if (cycle - start > 200) fail("transactional store miss not accepted");
+    end
+    wait_idle(2000, "transactional allocation");
+    if (tx_busy) fail("tx_busy with no transactional waiter left");
+    tx_active = 1'b0;
+    default_knobs();
+  endtask
+
+  // A load of a line whose errored mshr is acknowledged but still owes an answer waits
+  // behind that mshr. The free of an unrelated mshr must not release it.
+  task automatic test_blocked_miss();
+    line_t line = make_line(7200, 25);
+    line_t other = make_line(7201, 26);
+    int start;
+    int first;
+    int reads;
+    int count;
+    int errors;
+    $display("[%0d] test_blocked_miss", cycle);
+    busy_pct     = 0;
+    hold_pct     = 0;
+    fill_rsp_pct = 0;
+    hn_error_pct = 100;
+    errors       = stat_errors;
+    reads        = req_log.size();
+
+    // errored fill, COMP_ACK taken, one answer on offer and one still in the pool
+    push_load(line, 0, 8'h00);
+    push_load(line, 2, 8'h00);
+    start = cycle;
+    while (read_id_of(
+        line
+    ) < 0) begin
+      @(posedge clk);
+      if (cycle - start > 200) fail("read of the errored line not sent");
+    end
+    first = read_id_of(line);
+    while (hn_id_busy[first]) begin
+      @(posedge clk);
+      if (cycle - start > 500) fail("errored fill not acknowledged");
+    end
+    hn_error_pct = 0;
+    if (loads_out != 2) fail("test setup: a load of the errored fill was answered");
+
+    // third load of the line queues behind the held mshr
+    push_load(line, 1, 8'h00);
+    repeat (10) @(posedge clk);
+    if (loads_out != 3) fail("test setup: the third load did not reach the unit");
+
+    // an unrelated store miss allocates, fills, drains and is freed meanwhile
+    push_store(other, 0);
+    start = cycle;
+    while ((store_queue.size() > 0) || (store_buffer.size() > 0) || (read_id_of(
+        other
+    ) >= 0)) begin
+      @(posedge clk);
+      if (cycle - start > 1000) fail("unrelated store miss did not finish");
+    end
+    repeat (20) @(posedge clk);
+    if (int'(mshr_busy) != 1) fail("an mshr besides the held one is allocated");
+    count = 0;
+    for (int i = reads; i < req_log.size(); i++) count += int'(req_log[i] == line);
+    if (count != 1) fail("line read again while its mshr is held");
+
+    // answering the first loads frees the mshr, the queued load then reads the line again
+    fill_rsp_pct = 80;
+    wait_idle(2000, "blocked miss");
+    if (stat_errors - errors != 2) fail("only the first two loads should see the fill error");
+    count = 0;
+    for (int i = reads; i < req_log.size(); i++) count += int'(req_log[i] == line);
+    if (count != 2) fail($sformatf("%0d reads of the line, expected 2", count));
+    default_knobs();
+  endtask
+
   // reset in the middle of traffic, then traffic again from the first cycle
   task automatic test_reset();
     $display("[%0d] test_reset", cycle);
@@ -1692,6 +1834,8 @@ module tb_miss;
     test_comp_ack_hold();
     test_random(600, 300);
     test_tx();
+    test_tx_store();
+    test_blocked_miss();
     test_reset();
     hn_req_depth = 8;
     do_reset(1);

@@ -563,6 +563,8 @@ module tb_pipe;
   int n_shared_left;
   int n_hold_cycles;
   int n_dr_refused;
+  int n_touch;
+  int n_touch_tx;
   int last_dr_miss_id;
   longint unsigned last_shared_free;
   longint first_dr_tag;
@@ -582,6 +584,12 @@ module tb_pipe;
         load_reads.push_back('{cycle, ld_data_way, ld_data_row});
       end
       if (ld_miss_valid) n_ld_miss++;
+      if (ld_touch_valid) begin
+        n_touch++;
+        if (ld_touch_tx) n_touch_tx++;
+        if (ld_touch_tx && (tx_aborted || tx_abort))
+          fail("load hit sets R in an aborted transaction");
+      end
       if (dr_miss_valid && dr_miss_ready) n_dr_miss++;
       if (dr_miss_valid && !dr_miss_ready) n_dr_refused++;
       if (dr_miss_valid && dr_miss_ready) last_dr_miss_id = int'(dr_miss_id);
@@ -607,6 +615,8 @@ module tb_pipe;
     n_shared_left = 0;
     n_hold_cycles = 0;
     n_dr_refused = 0;
+    n_touch = 0;
+    n_touch_tx = 0;
     first_dr_tag = -1;
     drain_writes.delete();
     load_reads.delete();
@@ -1718,6 +1728,46 @@ module tb_pipe;
     end_test(200);
   endtask
 
+  // a transactional hit sets R in ACTIVE, a load sets none in ABORTED or outside a transaction
+  task automatic test_tx_touch();
+    line_t line;
+    start_test("transactional load hits");
+    line = make_line(19, 27);
+    preload(line, MesiE);
+    step();
+    tx_active = 1'b1;
+    for (int i = 0; i < 8; i++) load(dw_of(line, i), 8'hff);
+    wait_loads(20);
+    if (n_touch != 8 || n_touch_tx != 8) begin
+      fail($sformatf("%0d of %0d hits in ACTIVE set R, expected 8 of 8", n_touch_tx, n_touch));
+    end
+
+    // a load taken in ACTIVE that replays C1 across the abort loses its mark
+    clear_counters();
+    force_ld_deny = 1'b1;
+    load(dw_of(line, 0), 8'hff);
+    tx_abort = 1'b1;
+    step();
+    tx_abort = 1'b0;
+    tx_active = 1'b0;
+    tx_aborted = 1'b1;
+    force_ld_deny = 1'b0;
+    for (int i = 1; i < 4; i++) load(dw_of(line, i), 8'hff);
+    wait_loads(20);
+    if (n_touch != 4 || n_touch_tx != 0) begin
+      fail($sformatf("%0d of %0d hits in ABORTED set R, expected 0 of 4", n_touch_tx, n_touch));
+    end
+
+    clear_counters();
+    tx_aborted = 1'b0;
+    for (int i = 4; i < 8; i++) load(dw_of(line, i), 8'hff);
+    wait_loads(20);
+    if (n_touch != 4 || n_touch_tx != 0) begin
+      fail($sformatf("%0d of %0d plain hits set R, expected 0 of 4", n_touch_tx, n_touch));
+    end
+    end_test(200);
+  endtask
+
   task automatic test_urgency();
     line_t line;
     line_t other;
@@ -2002,6 +2052,7 @@ module tb_pipe;
     test_snoop_kill();
     test_fill_error();
     test_abort();
+    test_tx_touch();
     test_urgency();
     test_comp_ack_hold();
     test_shared_join();
