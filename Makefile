@@ -296,6 +296,9 @@ coverage:
 	    printf "coverage: lines %d/%d (%.1f%%), branches %d/%d (%.1f%%)\n", hit, lines, line_pct, taken, branches, branch_pct; \
 	    if (branches == 0) { print "coverage: no branch data"; exit 1 } \
 	    exit (line_pct < minimum || branch_pct < minimum) }' build/cov/merged.info
+	@points=$$(awk 'index($$0, "v_user/")' build/cov/merged.dat | wc -l); \
+	[ $$points -gt 0 ] || { echo "coverage: no cover points in the coverage data"; exit 1; }; \
+	echo "coverage: $$points cover point(s) in the data"
 	@awk 'index($$0, "v_user/") && $$NF == 0' build/cov/merged.dat | tr '\001\002' ' =' > build/cov/uncovered
 	@sed -e 's/^/  never hit: /' build/cov/uncovered
 	@echo "coverage: $$(wc -l < build/cov/uncovered) cover point(s) never hit"; [ ! -s build/cov/uncovered ]
