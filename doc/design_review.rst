@@ -67,14 +67,14 @@ was written. A test marked "planned" does not exist yet.
      - deadlock
      - The block drives a link-ready output from its synchronized reset,
        and credits flow only while both sides are ready.
-     - ``link_credit_start``, ``reset_first_access`` (planned)
+     - ``link_credit_start``, ``reset_first_access``
    * - DR7
      - A dirty line is evicted, its data waits for a credit, and a load of
        the line misses. The home node answers from the stale L2.
      - data corruption
      - Each new miss is compared with the write-back buffer and holds its
        request until that entry's WB_ACK.
-     - ``miss_behind_writeback`` (planned)
+     - ``miss_behind_writeback``
    * - DR8
      - A store to an S line in the read set gets a new way for its fill. The
        line is then in the set twice, or its S copy and R bit are lost and a
@@ -82,7 +82,7 @@ was written. A test marked "planned" does not exist yet.
      - data corruption
      - The MSHR records the S way and the fill overwrites it. Ways reserved
        by an MSHR are never victims.
-     - ``store_upgrade_shared`` (planned)
+     - ``store_upgrade_shared``, ``make formal`` proof tag (one copy per set)
    * - DR9
      - An in-place update stream puts a load, a read and a write on one
        single-port macro in one cycle. A drain can starve behind a spin loop,
@@ -94,7 +94,8 @@ was written. A test marked "planned" does not exist yet.
        Throughput is measured on the in-place and copy streams, and the
        random stream is reported.
      - ``inplace_stream``, ``copy_stream``, ``random_hit_stream``,
-       ``drain_starvation``, ``warmup_spread`` (planned)
+       ``tb_pipe`` urgent-drain cases; ``drain_starvation``,
+       ``warmup_spread`` (planned)
    * - DR10
      - Two enables per unmerged partial store and four per fill give 1.48
        data enables per access on a 60/40 mix with 2% misses. Counting tag
@@ -114,7 +115,7 @@ was written. A test marked "planned" does not exist yet.
        The target is measured with one load per cycle, each to the next
        line. Store-miss streams stay limited to two lines by the store
        buffer, which is documented.
-     - ``streaming_miss`` (planned)
+     - ``streaming_miss``
    * - DR12
      - The home node sends a snoop every cycle. Snoops always win tag copy 1,
        so fills and drains never get it and every MSHR stalls.
@@ -122,7 +123,7 @@ was written. A test marked "planned" does not exist yet.
      - A fill or drain that has waited four cycles for copy 1 makes the
        snoop unit hold back snoop credits until it has had its cycle. The
        snoop bounds count from acceptance and still hold.
-     - ``snoop_flood`` (planned)
+     - ``snoop_flood``
    * - DR13
      - About 11,000 flops (13,000 in adl-sig) give an estimated 45,000 to
        60,000 cells per build, above the size at which layout runs whole.
@@ -130,7 +131,8 @@ was written. A test marked "planned" does not exist yet.
      - Synthesis runs early. Layout runs at full size if the machine allows,
        otherwise on a reduced configuration from the same configuration
        struct and constraints, named in the README.
-     - ``make synth``, ``make pnr`` (not run yet)
+     - ``make synth`` (110,977 and 120,299 cells), ``make pnr`` (not
+       run yet)
 
 DR10 also fixed the reading of the target. "SRAM macro enables per access" is
 taken as data-macro enables, because a tag-first hit needs one tag enable and
@@ -160,9 +162,11 @@ rule is now part of `Interface <interface.rst>`__ or `Microarchitecture
        the next silent eviction. The same ack can raise an S line to E while
        a peer holds S.
      - data corruption
-     - A WB_ACK turns M into E only if the line is still M and has not been
-       written since the copy was read (Interface, section Write-backs and
-       WB_ACK).
+     - A store to a line whose WR_CLEAN is not yet acknowledged waits for
+       the WB_ACK, and the WB_ACK turns M into E only if the line is still
+       M. The protocol model showed that the rule first proposed (leave a
+       written line M) still loses the store (Interface, section Write-backs
+       and WB_ACK).
      - specified, not built yet
      - ``tx_late_wb_ack`` (planned)
    * - 2
@@ -173,8 +177,8 @@ rule is now part of `Interface <interface.rst>`__ or `Microarchitecture
      - In C1 a line that S2 or a victim invalidation is taking counts as
        invalid, so the load misses and fetches the line again. The rule
        applies to every load (Microarchitecture, section Load pipeline).
-     - specified, transactional part not built yet
-     - ``snoop_vs_load_hit``, ``tx_load_snoop_c0`` (planned)
+     - fixed for plain loads, transactional part not built yet
+     - ``tb_pipe`` snoop-kill case; ``tx_load_snoop_c0`` (planned)
    * - 3
      - In adl-sig a read-set line leaves the cache by WR_BACK or silently,
        and a later SNP_SHARED is answered invalid. The directory drops the
@@ -193,8 +197,8 @@ rule is now part of `Interface <interface.rst>`__ or `Microarchitecture
      - The load keeps the store-buffer result of its first C1 cycle, and an
        entry of its row written after that is not drained until the load has
        read (Microarchitecture, section Load pipeline).
-     - specified
-     - ``load_replay_younger_store`` (planned)
+     - fixed
+     - ``tb_pipe`` replay cases; ``load_replay_younger_store`` (planned)
    * - 5
      - A fill error drops a transactional store, the buffer is then empty
        and the transaction commits without it.
@@ -212,5 +216,5 @@ rule is now part of `Interface <interface.rst>`__ or `Microarchitecture
      - COMP_ACK is sent for every fill. After an error the home node treats
        the block as holding no copy, and the block invalidates an S copy it
        was upgrading (Interface, section Fills and errors).
-     - specified
-     - ``fill_error_waiters`` (planned)
+     - fixed
+     - ``fill_error_waiters``, ``tb_miss`` fill-error cases

@@ -757,10 +757,14 @@ line, and a new read request for a line waits until the WB_ACK of that line's
 write-back entry.
 
 A WB_ACK frees its entry. A WB_ACK of a WR_CLEAN also changes the line from M
-to E, but only if the line is still M and has not been written since the
-clean copy was read. Otherwise the line state is left as it is. A WR_CLEAN is
-never recalled, so its WB_ACK can arrive after the transaction that asked for
-it has ended.
+to E if the line is still M. A store to a line whose WR_CLEAN is not yet
+acknowledged waits in the store buffer for that WB_ACK, transactional or not,
+so the line cannot be written while the home node may still take the clean
+copy. A WR_CLEAN is never recalled, so its WB_ACK can arrive after the
+transaction that asked for it has ended. The protocol model showed that
+leaving a written line M at the WB_ACK is not enough, because the home node
+can take the stale clean copy after the snoop data of the newer value (see
+Protocol model).
 
 Fills and errors
 ----------------

@@ -269,9 +269,9 @@ stream needs eight entries per line and keeps four lines in flight.
 
 The write-back buffer has four entries. Each holds the line address and data,
 the kind (WR_BACK or WR_CLEAN) and the progress of its REQ, data beat and
-WB_ACK. A WR_CLEAN entry also records whether a drain has written the line
-since the copy was read. On its WB_ACK the line goes from M to E only if the
-line is still M and that record is clear. An entry is freed by its WB_ACK.
+WB_ACK. A drain to a line with an unacknowledged WR_CLEAN entry waits for its
+WB_ACK. On that WB_ACK the line goes from M to E if it is still M. An entry is
+freed by its WB_ACK.
 Write-back data goes out after snoop data on DAT out.
 
 Fills

@@ -29,12 +29,33 @@ module tb_core
 
   localparam int unsigned NumIds = 2 ** LoadIdWidth;
 
+  // An access is presented once every earlier control op is answered, this core has accepted
+  // at least after_loads loads and after_stores stores, and gap more cycles have passed.
   typedef struct {
-    dw_t         dw;
-    logic [7:0]  be;
-    int unsigned gap;
-    int unsigned epoch;
+    dw_t             dw;
+    logic [7:0]      be;
+    int unsigned     gap;
+    int unsigned     epoch;
+    longint unsigned after_loads;
+    longint unsigned after_stores;
   } access_t;
+
+  typedef struct {
+    int              id;
+    dw_t             dw;
+    logic [7:0]      be;
+    longint unsigned accepted;
+    longint unsigned answered;
+    bit              error;
+    logic [63:0]     data;
+  } load_record_t;
+
+  typedef struct {
+    dw_t             dw;
+    logic [7:0]      be;
+    logic [63:0]     data;
+    longint unsigned accepted;
+  } store_record_t;
 
   typedef struct {
     adl_ctrl_op_e op;
@@ -73,6 +94,14 @@ module tb_core
   longint unsigned first_load_cycle = 0;
   longint unsigned first_store_cycle = 0;
   longint unsigned first_ctrl_cycle = 0;
+  longint unsigned ctrl_accepted_at = 0;
+  int unsigned     last_ctrl_latency = 0;
+  int unsigned     max_fence_latency = 0;
+  longint unsigned same_cycle_pairs = 0;
+  longint unsigned same_cycle_overlaps = 0;
+  longint unsigned store_stall_cycles = 0;
+  load_record_t    load_log[$];
+  store_record_t   store_log[$];
 
   initial begin
     ld_req_valid_o = 1'b0;
@@ -92,12 +121,21 @@ module tb_core
   end
 
   // program interface
-  function automatic void load(dw_t dw, logic [7:0] be = 8'hff, int unsigned gap = 0);
-    load_queue.push_back('{dw: dw, be: be, gap: gap, epoch: ctrl_enqueued});
+  function automatic void load(dw_t dw, logic [7:0] be = 8'hff, int unsigned gap = 0,
+                               longint unsigned after_loads = 0, longint unsigned after_stores = 0);
+    load_queue.push_back('{dw: dw, be: be, gap: gap, epoch: ctrl_enqueued, after_loads: after_loads,
+                           after_stores: after_stores});
   endfunction
 
-  function automatic void store(dw_t dw, logic [7:0] be = 8'hff, int unsigned gap = 0);
-    store_queue.push_back('{dw: dw, be: be, gap: gap, epoch: ctrl_enqueued});
+  function automatic void store(dw_t dw, logic [7:0] be = 8'hff, int unsigned gap = 0,
+                                longint unsigned after_loads = 0, longint unsigned after_stores = 0);
+    store_queue.push_back('{dw: dw, be: be, gap: gap, epoch: ctrl_enqueued, after_loads: after_loads,
+                            after_stores: after_stores});
+  endfunction
+
+  function automatic bit released(access_t access);
+    return access.epoch == ctrl_done && loads_accepted >= access.after_loads &&
+           stores_accepted >= access.after_stores;
   endfunction
 
   function automatic void control(adl_ctrl_op_e op, logic [7:0] code = 8'h00);
@@ -175,11 +213,15 @@ module tb_core
     logic [DwBits-1:0] data;
     bit accept_abort;
     bit toggle_irq;
+    bit stored_now;
     if (rst_ni) begin
       // handshakes, store ahead of a load in the same cycle
-      if (st_req_valid_o && st_req_ready_i) begin
+      stored_now = st_req_valid_o && st_req_ready_i;
+      if (st_req_valid_o && !st_req_ready_i) store_stall_cycles++;
+      if (stored_now) begin
         seq = tb_model_pkg::take_seq();
         tb_model_pkg::dut_store(seq, st_req_o.addr, st_req_o.be, st_req_o.data);
+        store_log.push_back('{dw: st_req_o.addr, be: st_req_o.be, data: st_req_o.data, accepted: cycle});
         if (first_store_cycle == 0) first_store_cycle = cycle;
         stores_accepted++;
         store_presented = 1'b0;
@@ -192,6 +234,10 @@ module tb_core
         tb_model_pkg::dut_load_accept(id, seq, ld_req_o.addr, ld_req_o.be);
         outstanding[id] = 1'b1;
         accepted_at[id] = cycle;
+        if (stored_now && st_req_o.addr == ld_req_o.addr) begin
+          same_cycle_pairs++;
+          if ((st_req_o.be & ld_req_o.be) != '0) same_cycle_overlaps++;
+        end
         if (first_load_cycle == 0) first_load_cycle = cycle;
         loads_accepted++;
         load_presented = 1'b0;
@@ -200,6 +246,7 @@ module tb_core
       end
       if (ctrl_req_valid_o && ctrl_req_ready_i) begin
         ctrl_seq = tb_model_pkg::take_seq();
+        ctrl_accepted_at = cycle;
         if (first_ctrl_cycle == 0) first_ctrl_cycle = cycle;
         ctrl_presented = 1'b0;
         ctrl_waiting = 1'b1;
@@ -213,6 +260,9 @@ module tb_core
         last_latency = int'(cycle - accepted_at[id]);
         if (loads_answered == 0 || last_latency < min_latency) min_latency = last_latency;
         if (last_latency > max_latency) max_latency = last_latency;
+        load_log.push_back('{id: id, dw: tb_model_pkg::loads[id].dw, be: tb_model_pkg::loads[id].be,
+                             accepted: accepted_at[id], answered: cycle, error: ld_rsp_i.error,
+                             data: ld_rsp_i.data});
         tb_model_pkg::dut_load_response(id, ld_rsp_i.data, ld_rsp_i.error);
         if (ld_rsp_i.error) load_errors++;
         outstanding[id] = 1'b0;
@@ -222,7 +272,11 @@ module tb_core
       if (ctrl_rsp_valid_i) begin
         if (!ctrl_waiting) fail("control response without an accepted control op");
         check_ctrl_response();
-        if (ctrl_current.op == CtrlFence) tb_model_pkg::dut_fence(ctrl_seq);
+        last_ctrl_latency = int'(cycle - ctrl_accepted_at);
+        if (ctrl_current.op == CtrlFence) begin
+          tb_model_pkg::dut_fence(ctrl_seq);
+          if (last_ctrl_latency > max_fence_latency) max_fence_latency = last_ctrl_latency;
+        end
         ctrl_waiting = 1'b0;
         ctrl_done++;
         progress++;
@@ -230,7 +284,7 @@ module tb_core
       if (abort_valid_i) fail($sformatf("abort status raised (cause %s) with no transaction", abort_i.cause.name()));
 
       // next store
-      if (!store_presented && store_queue.size() != 0 && store_queue[0].epoch == ctrl_done) begin
+      if (!store_presented && store_queue.size() != 0 && released(store_queue[0])) begin
         if (store_queue[0].gap != 0) begin
           store_queue[0].gap--;
         end else begin
@@ -245,7 +299,7 @@ module tb_core
       end
 
       // next load
-      if (!load_presented && load_queue.size() != 0 && load_queue[0].epoch == ctrl_done) begin
+      if (!load_presented && load_queue.size() != 0 && released(load_queue[0])) begin
         if (load_queue[0].gap != 0) begin
           load_queue[0].gap--;
         end else begin

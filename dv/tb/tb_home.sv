@@ -89,6 +89,7 @@ module tb_home
     adl_snp_op_e     op;
     bit              was_owner;
     bit              was_holder;
+    bit              write_back_open;
     bit              answered;
     bit              data_due;
     bit              starved;
@@ -115,6 +116,16 @@ module tb_home
     longint unsigned ready_at;
   } ack_out_t;
 
+  typedef struct {
+    line_t           line;
+    adl_snp_op_e     op;
+    bit              was_owner;
+    adl_mesi_e       state;
+    bit              data;
+    longint unsigned sent;
+    longint unsigned answered;
+  } snoop_record_t;
+
   // knobs, see the plusargs in the initial block
   int unsigned req_depth = 4;
   int unsigned rsp_depth = 4;
@@ -137,6 +148,9 @@ module tb_home
   int unsigned probe_inval_permille = 500;
   line_t       probe_pool[$];
   bit          hold_snoops = 1'b0;
+  bit          peer_hold[line_t];
+  bit          peer_release_armed = 1'b0;
+  line_t       peer_release_line = '0;
   bit          trace = 1'b0;
   int unsigned age_limit = 5000;
 
@@ -192,6 +206,13 @@ module tb_home
   int unsigned     max_snoop_latency = 0;
   adl_mesi_e       last_fill_state = MesiI;
   line_t           last_fill_line = '0;
+  longint unsigned comp_acks = 0;
+  line_t           last_read_line = '0;
+  longint unsigned late_write_backs = 0;
+  longint unsigned lost_at_reset = 0;
+  int unsigned     line_reads[line_t];
+  int unsigned     line_unique_reads[line_t];
+  snoop_record_t   snoop_log[$];
 
   initial begin
     hn_link_ready_o = 1'b0;
@@ -276,6 +297,8 @@ module tb_home
     end
     requests.delete();
     busy.delete();
+    peer_hold.delete();
+    peer_release_armed = 1'b0;
     snoop_queue.delete();
     fill_queue.delete();
     for (int p = 0; p < NumPeers; p++) begin
@@ -302,12 +325,30 @@ module tb_home
     reads_in_flight = 0;
   endfunction
 
-  // Reset with the block: lines the core may hold dirty fall back to the L2 copy, which
-  // becomes the golden value, because the reset discards the core's dirty lines.
+  // Reset with the block. The core discards every line and buffer and sends nothing it still
+  // owes, while the L2 keeps what it has taken, so after the reset the L2 copy is memory. A line
+  // may differ from the golden one only where the core could hold newer data: it is listed as
+  // owner, or its SNP_RSP announced a data beat that has not arrived.
   function automatic void reset_state();
-    foreach (hold[line]) begin
-      if (hold[line][AgentDut] == HoldOwned) tb_model_pkg::adopt_line(line, l2_line(line));
+    bit lost[line_t];
+    bit touched[line_t];
+    int differs;
+    foreach (hold[line]) if (hold[line][AgentDut] == HoldOwned) lost[line] = 1'b1;
+    /*verilator unroll_disable*/
+    for (int s = 0; s < NumSnoopIds; s++) begin
+      if (snoops[s].valid && snoops[s].answered && snoops[s].data_due) lost[snoops[s].line] = 1'b1;
     end
+    foreach (tb_model_pkg::golden_value[address]) touched[line_of(address)] = 1'b1;
+    foreach (touched[line]) begin
+      if (lost.exists(line)) continue;
+      differs = tb_model_pkg::first_difference(line, l2_line(line));
+      if (differs >= 0) begin
+        fail($sformatf("reset: L2 copy of line 0x%h byte %0d differs from the golden value with no newer copy in the core",
+                       line, differs));
+      end
+    end
+    foreach (lost[line]) tb_model_pkg::adopt_line(line, l2_line(line));
+    lost_at_reset += longint'(lost.num());
     clear();
   endfunction
 
@@ -384,12 +425,12 @@ module tb_home
     end
   endfunction
 
-  // requests start in arrival order per line
+  // requests start in arrival order per line, and wait while the transaction table is full
   function automatic void start_requests();
     bit blocked[line_t];
     int index;
     index = 0;
-    while (index < requests.size()) begin
+    while (index < requests.size() && active_count() < NumSlots) begin
       if (busy.exists(requests[index].line) || blocked.exists(requests[index].line)) begin
         blocked[requests[index].line] = 1'b1;
         index++;
@@ -459,11 +500,17 @@ module tb_home
         end
       end
       mshr_busy[request.id] = 1'b1;
+      last_read_line = request.addr;
       requests.push_back('{agent: AgentDut, exclusive: request.op == ReqRdUnique, line: request.addr,
                            mshr: 32'(request.id), arrival: cycle});
       reads_in_flight++;
       dut_reads++;
-      if (request.op == ReqRdUnique) dut_unique_reads++;
+      line_reads[request.addr] = (line_reads.exists(request.addr) ? line_reads[request.addr] : 0) + 1;
+      if (request.op == ReqRdUnique) begin
+        dut_unique_reads++;
+        line_unique_reads[request.addr] =
+            (line_unique_reads.exists(request.addr) ? line_unique_reads[request.addr] : 0) + 1;
+      end
     end else begin
       if (32'(request.id) >= WriteBackCount) fail($sformatf("write-back with id %0d beyond the buffer", request.id));
       if (write_backs[request.id].requested) fail($sformatf("write-back id %0d reused before WB_ACK", request.id));
@@ -489,6 +536,8 @@ module tb_home
       tb_model_pkg::dut_data_out(line, write_backs[id].data, "write-back data");
       l2[line] = write_backs[id].data;
       if (write_backs[id].op == ReqWrBack) set_hold(line, AgentDut, HoldNone);
+    end else begin
+      late_write_backs++;
     end
     ack_queue.push_back('{id: id, line: line, ready_at: cycle + 64'(ack_delay)});
   endfunction
@@ -510,6 +559,11 @@ module tb_home
         error_acks++;
       end
       mshr_busy[response.id] = 1'b0;
+      comp_acks++;
+      if (peer_release_armed && slots[found].line == peer_release_line) begin
+        peer_release_armed = 1'b0;
+        peer_hold.delete();
+      end
       finish(found);
     end else begin
       if (!snoops[response.id].valid || snoops[response.id].answered) begin
@@ -530,8 +584,9 @@ module tb_home
     if (snoop.op == SnpShared && response.state != MesiI && response.state != MesiS) begin
       fail($sformatf("SNP_SHARED of line 0x%h answered %s", snoop.line, response.state.name()));
     end
-    if (response.data && !snoop.was_owner) begin
-      fail($sformatf("snoop of line 0x%h answered with data by a core that was not its owner", snoop.line));
+    if (response.data && !snoop.was_owner && !snoop.write_back_open) begin
+      fail($sformatf("snoop of line 0x%h answered with data by a core that neither owned it nor had its write-back open",
+                     snoop.line));
     end
     if (response.state == MesiS && !snoop.was_holder) begin
       fail($sformatf("snoop of line 0x%h answered S by a core that holds no copy", snoop.line));
@@ -548,6 +603,8 @@ module tb_home
 
     snoops[response.id].answered = 1'b1;
     snoops[response.id].data_due = response.data;
+    snoop_log.push_back('{line: snoop.line, op: snoop.op, was_owner: snoop.was_owner, state: response.state,
+                          data: response.data, sent: snoop.sent, answered: cycle});
     set_hold(snoop.line, AgentDut, response.state == MesiS ? HoldShared : HoldNone);
     if (!response.data) begin
       snoops[response.id].valid = 1'b0;
@@ -626,7 +683,7 @@ module tb_home
       slots[slot].grant = grant_state(slot);
       slots[slot].phase = PhaseFill;
       fill_queue.push_back(slot);
-    end else if (!peer_granted[agent-1]) begin
+    end else if (!peer_granted[agent-1] && !peer_hold.exists(line)) begin
       peer_granted[agent-1] = 1'b1;
       slots[slot].grant = grant_state(slot);
       tb_model_pkg::check_line(line, l2_line(line), $sformatf("grant to peer %0d", agent));
@@ -666,7 +723,8 @@ module tb_home
     out = snoop_queue.pop_front();
     snoops[id] = '{valid: 1'b1, slot: out.slot, line: out.line, op: out.op,
                    was_owner: holder(out.line, AgentDut) == HoldOwned,
-                   was_holder: holder(out.line, AgentDut) != HoldNone, answered: 1'b0, data_due: 1'b0,
+                   was_holder: holder(out.line, AgentDut) != HoldNone,
+                   write_back_open: write_back_open(out.line), answered: 1'b0, data_due: 1'b0,
                    starved: 1'b0, sent: cycle};
     snp_o <= '{op: out.op, id: SnoopIdWidth'(id), req_tx: 1'b0, addr: out.line};
     if (trace) info($sformatf("fabric SNP %s id %0d line %h", out.op.name(), id, out.line));
@@ -741,17 +799,45 @@ module tb_home
     end
   endfunction
 
-  // home-initiated SNP_SHARED, used to pull the core's data out at the end of a test
-  function automatic void probe(line_t line);
-    requests.push_back('{agent: AgentHome, exclusive: 1'b0, line: line, mshr: 0, arrival: cycle});
+  // Home-initiated snoop, used to pull the core's data out at the end of a test and by the
+  // directed snoop tests. An invalidating probe is marked as exclusive.
+  function automatic void probe(line_t line, bit inval = 1'b0);
+    requests.push_back('{agent: AgentHome, exclusive: inval, line: line, mshr: 0, arrival: cycle});
+  endfunction
+
+  function automatic int unsigned reads_of(line_t line);
+    return line_reads.exists(line) ? line_reads[line] : 0;
+  endfunction
+
+  function automatic int unsigned unique_reads_of(line_t line);
+    return line_unique_reads.exists(line) ? line_unique_reads[line] : 0;
+  endfunction
+
+  function automatic bit write_back_open(line_t line);
+    /*verilator unroll_disable*/
+    for (int w = 0; w < 2 ** TxnIdWidth; w++) if (write_backs[w].requested && write_backs[w].line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned write_backs_unacked();
+    int unsigned count;
+    count = 0;
+    /*verilator unroll_disable*/
+    for (int w = 0; w < 2 ** TxnIdWidth; w++) if (write_backs[w].requested) count++;
+    return count;
   endfunction
 
   function automatic void start_probe();
     line_t line;
     if (probe_pool.size() == 0 || snoop_queue.size() != 0 || !chance(probe_permille)) return;
+    if (active_count() >= NumSlots) return;
     line = probe_pool[urange(0, probe_pool.size() - 1)];
     if (busy.exists(line)) return;
     foreach (requests[i]) if (requests[i].line == line) return;
+
+    // A core the directory has dropped is never snooped by a real home node. Its open write-back
+    // entry may hold data that another cache has since overwritten.
+    if (holder(line, AgentDut) != HoldOwned && write_back_open(line)) return;
     start_transaction('{agent: AgentHome, exclusive: 1'b0, line: line, mshr: 0, arrival: cycle},
                       chance(probe_inval_permille));
   endfunction

@@ -374,6 +374,19 @@ package tb_model_pkg;
     end
   endfunction
 
+  function automatic int pending_count(addr_t address);
+    if (!pending.exists(address)) return 0;
+    return pending[address].size();
+  endfunction
+
+  function automatic int first_difference(line_t line, line_data_t data);
+    /*verilator unroll_disable*/
+    for (int b = 0; b < LineBytes; b++) begin
+      if (data[8*b+:8] != golden(line_address(line) + addr_t'(b))) return b;
+    end
+    return -1;
+  endfunction
+
   // reset: the core loses its dirty lines, so the home node copy becomes the golden one
   function automatic void adopt_line(line_t line, line_data_t data);
     /*verilator unroll_disable*/

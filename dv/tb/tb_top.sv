@@ -322,8 +322,23 @@ module tb_top
     repeat (count) @(posedge clk);
   endtask
 
+  // a home node that never goes idle while the agents are is caught here, not by the watchdog
   task automatic wait_idle();
-    do @(posedge clk); while (agents_busy() || !u_home.idle());
+    longint unsigned seen;
+    int unsigned quiet;
+    seen = progress;
+    quiet = 0;
+    do begin
+      @(posedge clk);
+      if (progress != seen) quiet = 0;
+      else quiet++;
+      seen = progress;
+      if (quiet > watchdog_limit) begin
+        u_home.dump();
+        fail($sformatf("waited %0d cycles without progress for the home node to go idle (write-backs open %0d)",
+                       watchdog_limit, u_home.write_backs_unacked()));
+      end
+    end while (agents_busy() || !u_home.idle());
   endtask
 
   // every DUT-stored line is probed so its data must leave the core and match the model

@@ -217,6 +217,8 @@ task automatic test_store_upgrade_shared();
   longint unsigned uniques;
   x = set_line(11, 0);
   y = set_line(12, 0);
+  u_peer0.evict_permille = 0;
+  u_peer1.evict_permille = 0;
   apply_reset(4);
   u_peer0.load(dw_at(x, 0));
   wait_idle();
@@ -435,6 +437,8 @@ task automatic test_fill_error_waiters();
   y = set_line(13, 1);
   z = set_line(14, 0);
   w = set_line(15, 0);
+  u_peer0.evict_permille = 0;
+  u_peer1.evict_permille = 0;
   apply_reset(4);
   wait_block_ready();
   expect_read(RegFillError, 32'h0, "FILL_ERROR after reset");
@@ -670,6 +674,876 @@ task automatic test_random(bit with_resets);
   finish_test();
 endtask
 
+task automatic wait_stores(longint unsigned stores);
+  while (u_core.stores_accepted < stores) @(posedge clk);
+endtask
+
+task automatic wait_core_idle();
+  do @(posedge clk); while (!u_core.idle());
+endtask
+
+function automatic int last_snoop_of(line_t line, int from);
+  for (int i = u_home.snoop_log.size() - 1; i >= from; i--) if (u_home.snoop_log[i].line == line) return i;
+  return -1;
+endfunction
+
+function automatic int last_load_of(dw_t dw);
+  for (int i = u_core.load_log.size() - 1; i >= 0; i--) if (u_core.load_log[i].dw == dw) return i;
+  return -1;
+endfunction
+
+function automatic int pending_bytes(dw_t dw, logic [7:0] be);
+  int count;
+  count = 0;
+  for (int lane = 0; lane < DwBytes; lane++) begin
+    if (be[lane]) count += tb_model_pkg::pending_count(dw_address(dw) + addr_t'(lane));
+  end
+  return count;
+endfunction
+
+// sets 8k + way take that way for their first line after reset
+function automatic line_t way_line(int unsigned way, int unsigned index, int unsigned tag = 0);
+  return set_line(way + 8 * index, tag);
+endfunction
+
+// second design review, case 4: a load that loses its way must not return a younger store
+task automatic test_load_replay_younger_store();
+  line_t lines[$];
+  line_t x;
+  dw_t target;
+  longint unsigned base_loads;
+  longint unsigned base_stores;
+  int unsigned fillers;
+  int unsigned together;
+  int load_index;
+  int first_load;
+  int younger;
+  int delayed;
+  int reached;
+  longint unsigned stalls;
+  logic [7:0] younger_be[4];
+  younger_be = '{8'h0f, 8'hf0, 8'hff, 8'h3c};
+  apply_reset(4);
+  for (int k = 0; k < 8; k++) lines.push_back(way_line(0, k));
+  foreach (lines[k]) for (int dw = 0; dw < 8; dw++) u_core.store(dw_at(lines[k], dw));
+  u_core.control(CtrlFence);
+  wait_idle();
+  x = lines[0];
+  delayed = 0;
+  reached = 0;
+  stalls = u_core.store_stall_cycles;
+  for (int trial = 0; trial < 96; trial++) begin
+    fillers = 6 + 2 * (trial % 3);
+    together = (trial / 2) % 3;
+    target = dw_at(x, (trial / 6) % 8);
+    base_loads = u_core.loads_accepted;
+    base_stores = u_core.stores_accepted;
+    first_load = u_core.load_log.size();
+
+    // Six to ten single-byte stores to rows of other lines of way 0 keep six or more entries
+    // occupied, so the drains are urgent.
+    for (int f = 0; f < int'(fillers); f++) begin
+      u_core.store(dw_at(lines[1 + f % 7], 2 * ((trial + f / 7) % 4)), 8'h01 << (f % 8));
+    end
+    u_core.store(target, 8'h0f);
+
+    // the load goes with the older store or one or two cycles after it, the younger store after the load
+    u_core.load(target, 8'hff, (together == 2) ? 1 : 0, base_loads, base_stores + 64'(fillers) + ((together == 0) ? 0 : 1));
+    u_core.store(target, younger_be[trial % 4], (trial / 4) % 3, base_loads + 1, 0);
+    u_core.control(CtrlFence);
+    wait_idle();
+
+    load_index = last_load_of(target);
+    younger = u_core.store_log.size() - 1;
+    if (load_index < first_load) fail("setup: the load of the trial was not logged");
+    if (u_core.load_log[load_index].answered - u_core.load_log[load_index].accepted > 3) begin
+      delayed++;
+      if (u_core.store_log[younger].accepted < u_core.load_log[load_index].answered) reached++;
+    end
+  end
+  info($sformatf("loads delayed inside the block %0d of 96, with the younger store accepted before the answer %0d",
+                 delayed, reached));
+  info($sformatf("cycles with a store waiting for a free entry: %0d", u_core.store_stall_cycles - stalls));
+  if (reached == 0) fail("scenario not reached: no delayed load saw a younger store to its row accepted before its answer");
+  finish_test();
+endtask
+
+// hits are answered in three cycles while misses wait for their fills, out of order by id
+task automatic test_hit_under_miss();
+  line_t hits[$];
+  line_t misses[$];
+  int first_miss;
+  longint unsigned reads;
+  longint unsigned first_miss_answer;
+  longint unsigned last_hit_answer;
+  int hit_count;
+  int overtaken;
+  bit is_hit;
+  u_home.credit_hold_permille = 0;
+  apply_reset(4);
+  for (int i = 0; i < 8; i++) hits.push_back(set_line(2 + i, 0));
+  foreach (hits[i]) u_core.load(dw_at(hits[i], 0));
+  wait_idle();
+
+  u_home.miss_latency_min = 150;
+  u_home.miss_latency_max = 150;
+  for (int round = 0; round < 3; round++) begin
+    misses.delete();
+    for (int i = 0; i < 2 + 3 * round; i++) misses.push_back(set_line(20 + i, 1 + round));
+    reads = u_home.dut_reads;
+    first_miss = u_core.load_log.size();
+    foreach (misses[i]) begin
+      u_core.load(dw_at(misses[i], i % 8), random_be());
+      for (int h = 0; h < 6; h++) u_core.load(dw_at(hits[urange(0, 7)], urange(0, 7)), random_be(), urange(0, 1));
+    end
+    u_core.load(dw_at(misses[0], 7));
+    for (int h = 0; h < 20; h++) u_core.load(dw_at(hits[urange(0, 7)], urange(0, 7)), random_be());
+    wait_idle();
+    if (u_home.dut_reads != reads + 64'(misses.size())) begin
+      fail($sformatf("round %0d: %0d reads for %0d missed lines", round, u_home.dut_reads - reads, misses.size()));
+    end
+
+    first_miss_answer = '1;
+    last_hit_answer = 0;
+    hit_count = 0;
+    overtaken = 0;
+    for (int i = first_miss; i < u_core.load_log.size(); i++) begin
+      is_hit = 1'b1;
+      foreach (misses[m]) if (line_of_dw(u_core.load_log[i].dw) == misses[m]) is_hit = 1'b0;
+      if (is_hit) begin
+        hit_count++;
+        if (u_core.load_log[i].answered - u_core.load_log[i].accepted != 3) begin
+          fail($sformatf("hit at 0x%h under misses answered after %0d cycles, expected 3",
+                         dw_address(u_core.load_log[i].dw), u_core.load_log[i].answered - u_core.load_log[i].accepted));
+        end
+        if (u_core.load_log[i].answered > last_hit_answer) last_hit_answer = u_core.load_log[i].answered;
+      end else if (u_core.load_log[i].answered < first_miss_answer) begin
+        first_miss_answer = u_core.load_log[i].answered;
+      end
+      for (int j = first_miss; j < i; j++) begin
+        if (u_core.load_log[j].accepted > u_core.load_log[i].accepted) overtaken++;
+      end
+    end
+    if (hit_count == 0 || last_hit_answer >= first_miss_answer) fail("setup: the hits were not all answered before the first fill");
+    if (overtaken == 0) fail("loads were answered in acceptance order although misses were outstanding");
+    info($sformatf("round %0d: %0d hits answered in 3 cycles under %0d misses", round, hit_count, misses.size()));
+  end
+  finish_test();
+endtask
+
+// two misses to one line send one request, and a store joining RD_SHARED follows its grant
+task automatic test_miss_merge_line();
+  line_t a;
+  line_t b;
+  line_t c;
+  line_t d;
+  line_t e;
+  longint unsigned base_loads;
+  longint unsigned base_stores;
+  u_home.credit_hold_permille = 0;
+  u_home.miss_latency_min = 80;
+  u_home.miss_latency_max = 80;
+  u_peer0.evict_permille = 0;
+  u_peer1.evict_permille = 0;
+  apply_reset(4);
+  a = set_line(26, 0);
+  b = set_line(27, 0);
+  c = set_line(28, 0);
+  d = set_line(29, 0);
+  e = set_line(30, 0);
+
+  // load and load
+  for (int dw = 0; dw < 8; dw++) u_core.load(dw_at(a, 7 - dw), random_be());
+  wait_idle();
+  if (u_home.reads_of(a) != 1) fail($sformatf("eight loads missing on one line sent %0d reads", u_home.reads_of(a)));
+
+  // load, then a store that joins the RD_SHARED, granted E
+  base_loads = u_core.loads_accepted;
+  u_core.load(dw_at(b, 0));
+  u_core.store(dw_at(b, 3), random_be(), 2, base_loads + 1, 0);
+  u_core.control(CtrlFence);
+  u_core.load(dw_at(b, 3));
+  wait_idle();
+  if (u_home.reads_of(b) != 1 || u_home.unique_reads_of(b) != 0) begin
+    fail($sformatf("a store joining an RD_SHARED granted E sent %0d reads (%0d unique), expected 1 and 0",
+                   u_home.reads_of(b), u_home.unique_reads_of(b)));
+  end
+
+  // the same with a peer holding the line, so the grant is S and the store sends RD_UNIQUE
+  u_peer0.load(dw_at(c, 1));
+  wait_idle();
+  base_loads = u_core.loads_accepted;
+  u_core.load(dw_at(c, 0));
+  u_core.store(dw_at(c, 5), random_be(), 2, base_loads + 1, 0);
+  u_core.control(CtrlFence);
+  u_core.load(dw_at(c, 5));
+  wait_idle();
+  if (u_home.reads_of(c) != 2 || u_home.unique_reads_of(c) != 1) begin
+    fail($sformatf("a store joining an RD_SHARED granted S sent %0d reads (%0d unique), expected 2 and 1",
+                   u_home.reads_of(c), u_home.unique_reads_of(c)));
+  end
+  u_peer1.load(dw_at(c, 5));
+  wait_idle();
+
+  // store miss, then a load of the line joins its RD_UNIQUE
+  base_stores = u_core.stores_accepted;
+  u_core.store(dw_at(d, 2), 8'h3c);
+  u_core.load(dw_at(d, 2), 8'hff, 30, 0, base_stores + 1);
+  u_core.load(dw_at(d, 6), 8'hff, 0, 0, base_stores + 1);
+  wait_idle();
+  if (u_home.reads_of(d) != 1 || u_home.unique_reads_of(d) != 1) begin
+    fail($sformatf("a load joining an RD_UNIQUE sent %0d reads (%0d unique), expected 1 and 1", u_home.reads_of(d),
+                   u_home.unique_reads_of(d)));
+  end
+
+  // two stores to different rows of one line
+  u_core.store(dw_at(e, 0));
+  u_core.store(dw_at(e, 7), 8'h81);
+  u_core.control(CtrlFence);
+  wait_idle();
+  if (u_home.reads_of(e) != 1) fail($sformatf("two store misses to one line sent %0d reads", u_home.reads_of(e)));
+  u_peer0.load(dw_at(e, 0));
+  u_peer0.load(dw_at(e, 7));
+  wait_idle();
+  finish_test();
+endtask
+
+// design review DR9: a store waiting behind a spin loop of loads on its way becomes visible
+task automatic test_drain_starvation();
+  int unsigned bound;
+  string where;
+  line_t lines[$];
+  line_t x;
+  line_t spin;
+  dw_t target;
+  logic [7:0] be;
+  longint unsigned base_loads;
+  longint unsigned base_stores;
+  longint unsigned loads_at_store;
+  int first_snoop;
+  bound = 64;
+  void'($value$plusargs("drain_bound=%d", bound));
+  u_home.credit_hold_permille = 0;
+  apply_reset(4);
+  for (int k = 0; k < 8; k++) lines.push_back(way_line(5, k));
+  for (int trial = 0; trial < 16; trial++) begin
+    x = lines[trial % 8];
+    spin = (trial < 8) ? x : lines[(trial + 1) % 8];
+    for (int dw = 0; dw < 8; dw++) u_core.store(dw_at(x, dw));
+    if (spin != x) for (int dw = 0; dw < 8; dw++) u_core.store(dw_at(spin, dw));
+    u_core.control(CtrlFence);
+    wait_idle();
+
+    base_loads = u_core.loads_accepted;
+    base_stores = u_core.stores_accepted;
+    target = dw_at(x, (trial * 3) % 8);
+    be = 8'h01 << (trial % 8);
+    for (int i = 0; i < 300; i++) u_core.load(dw_at(spin, (trial * 3 + i / 4) % 8));
+    u_core.store(target, be, 0, base_loads + 40, 0);
+    wait_stores(base_stores + 1);
+    loads_at_store = u_core.loads_accepted;
+    wait_cycles(bound);
+    if (u_core.loads_accepted - loads_at_store < 64'(bound / 2)) begin
+      fail($sformatf("setup: the spin loop took only %0d loads in %0d cycles", u_core.loads_accepted - loads_at_store,
+                     bound));
+    end
+
+    // the snoop takes the line with whatever has been written into it
+    first_snoop = u_home.snoop_log.size();
+    u_home.probe(x);
+    wait_idle();
+    if (last_snoop_of(x, first_snoop) < 0 || !u_home.snoop_log[last_snoop_of(x, first_snoop)].data) begin
+      fail("setup: the probe of the stored line brought no data");
+    end
+    if (pending_bytes(target, be) != 0) begin
+      where = (spin == x) ? "its line" : "another line of its way";
+      fail($sformatf("trial %0d: a store to 0x%h was not in its line %0d cycles after acceptance under a spin loop of loads on %s",
+                     trial, dw_address(target), bound, where));
+    end
+  end
+  finish_test();
+endtask
+
+// design review DR9: after reset, eight lines of one set stay resident
+task automatic check_no_new_reads(line_t lines[$], string when);
+  foreach (lines[i]) begin
+    if (u_home.reads_of(lines[i]) != 1) begin
+      fail($sformatf("line 0x%h was read %0d times %s, so it did not stay resident", lines[i],
+                     u_home.reads_of(lines[i]), when));
+    end
+  end
+endtask
+
+task automatic test_warmup_spread();
+  line_t region[$];
+  line_t others[$];
+  longint unsigned write_backs;
+  u_home.credit_hold_permille = 0;
+
+  // loads, with lines of neighbouring sets in between
+  apply_reset(4);
+  for (int tag = 0; tag < 8; tag++) region.push_back(set_line(20, tag));
+  for (int set = 21; set < 25; set++) others.push_back(set_line(set, 0));
+  foreach (region[i]) begin
+    u_core.load(dw_at(region[i], 0));
+    u_core.load(dw_at(others[i % 4], i));
+  end
+  wait_idle();
+  foreach (region[i]) for (int dw = 0; dw < 8; dw++) u_core.load(dw_at(region[i], dw));
+  foreach (others[i]) u_core.load(dw_at(others[i], 7));
+  wait_idle();
+  check_no_new_reads(region, "after loads from reset");
+  check_no_new_reads(others, "after loads from reset");
+
+  // stores, all misses in flight together
+  apply_reset(3);
+  region.delete();
+  for (int tag = 0; tag < 8; tag++) region.push_back(set_line(44, 8 + tag));
+  foreach (region[i]) u_core.store(dw_at(region[i], i), random_be());
+  u_core.store(dw_at(set_line(45, 8), 0));
+  u_core.control(CtrlFence);
+  wait_idle();
+  write_backs = u_home.dut_write_backs;
+  foreach (region[i]) for (int dw = 0; dw < 8; dw++) u_core.load(dw_at(region[i], dw));
+  wait_idle();
+  check_no_new_reads(region, "after stores from reset");
+  if (u_home.dut_write_backs != write_backs) fail("a line of the warmed set was written back");
+
+  // loads and stores mixed, eight misses to the set at once
+  apply_reset(2);
+  region.delete();
+  for (int tag = 0; tag < 8; tag++) region.push_back(set_line(9, 16 + tag));
+  foreach (region[i]) begin
+    if (i % 2 == 0) u_core.load(dw_at(region[i], 1));
+    else u_core.store(dw_at(region[i], 1));
+  end
+  u_core.control(CtrlFence);
+  wait_idle();
+  foreach (region[i]) for (int dw = 0; dw < 8; dw++) u_core.load(dw_at(region[i], dw), random_be());
+  wait_idle();
+  check_no_new_reads(region, "after mixed misses from reset");
+  finish_test();
+endtask
+
+// one probe and the exact outcome, then the state the line was left in
+task automatic probe_and_expect(line_t line, bit inval, adl_mesi_e state, bit data, string what);
+  int first_snoop;
+  int index;
+  longint unsigned data_beats;
+  int waited;
+  first_snoop = u_home.snoop_log.size();
+  data_beats = u_home.dut_snoop_data;
+  u_home.probe(line, inval);
+  waited = 0;
+  while (last_snoop_of(line, first_snoop) < 0) begin
+    @(posedge clk);
+    if (++waited > 400) fail($sformatf("%s: no SNP_RSP within 400 cycles", what));
+  end
+  index = last_snoop_of(line, first_snoop);
+  if (u_home.snoop_log[index].state != state || u_home.snoop_log[index].data != data) begin
+    fail($sformatf("%s: %s answered %s with data %0d, expected %s with data %0d", what,
+                   (inval != 0) ? "SNP_INVAL" : "SNP_SHARED", u_home.snoop_log[index].state.name(),
+                   u_home.snoop_log[index].data, state.name(), data));
+  end
+  while (data && u_home.dut_snoop_data == data_beats && waited < 400) begin
+    @(posedge clk);
+    waited++;
+  end
+  wait_cycles(20);
+  if (u_home.dut_snoop_data != data_beats + longint'(data)) fail($sformatf("%s: %0d snoop data beats, expected %0d", what,
+                                                                  u_home.dut_snoop_data - data_beats, data));
+endtask
+
+task automatic expect_state_after_snoop(line_t line, adl_mesi_e state, string what);
+  int unsigned reads;
+  int unsigned uniques;
+  reads = u_home.reads_of(line);
+  u_core.load(dw_at(line, 4));
+  wait_idle();
+  if (state == MesiI && u_home.reads_of(line) != reads + 1) fail($sformatf("%s: the line answered I still hit", what));
+  if (state == MesiS) begin
+    if (u_home.reads_of(line) != reads) fail($sformatf("%s: the line answered S missed", what));
+    uniques = u_home.unique_reads_of(line);
+    u_core.store(dw_at(line, 4), 8'h10);
+    u_core.control(CtrlFence);
+    wait_idle();
+    if (u_home.unique_reads_of(line) != uniques + 1) fail($sformatf("%s: a store to the line answered S sent no RD_UNIQUE", what));
+  end
+endtask
+
+// make a dirty line of a set leave through its write-back entry by loading other lines of the set
+task automatic evict_dirty(line_t line, int unsigned set, int unsigned first_tag);
+  for (int tag = 0; tag < 24 && !u_home.write_back_open(line); tag++) begin
+    u_core.load(dw_at(set_line(set, first_tag + tag), 0));
+    wait_core_idle();
+    wait_cycles(10);
+  end
+  if (!u_home.write_back_open(line)) fail($sformatf("setup: line 0x%h was not written back after 24 conflicting fills", line));
+endtask
+
+task automatic test_snoop_outcomes();
+  line_t line;
+  string what;
+  longint unsigned late;
+  u_home.credit_hold_permille = 0;
+
+  // dirty lines in write-back entries whose data beats wait for credits the home node never returned
+  u_home.hold_dat_wb = 1'b1;
+  u_peer0.evict_permille = 0;
+  u_peer1.evict_permille = 0;
+  apply_reset(4);
+  late = u_home.late_write_backs;
+  for (int inval = 0; inval < 2; inval++) begin
+    line = set_line(45 + inval, 0);
+    what = $sformatf("write-back entry with its data held, %s", (inval != 0) ? "SNP_INVAL" : "SNP_SHARED");
+    u_core.store(dw_at(line, 2));
+    u_core.control(CtrlFence);
+    wait_agents();
+    evict_dirty(line, 45 + inval, 1);
+    probe_and_expect(line, inval[0], MesiI, 1'b1, what);
+  end
+  u_home.hold_dat_wb = 1'b0;
+  wait_idle();
+  if (u_home.late_write_backs != late + 2) begin
+    fail($sformatf("%0d of the 2 write-backs that followed their snoop data were dropped", u_home.late_write_backs - late));
+  end
+  for (int inval = 0; inval < 2; inval++) expect_state_after_snoop(set_line(45 + inval, 0), MesiI, "write-back entry");
+
+  for (int inval = 0; inval < 2; inval++) begin
+    // M
+    line = set_line(40, inval);
+    what = $sformatf("M line, %s", (inval != 0) ? "SNP_INVAL" : "SNP_SHARED");
+    u_core.store(dw_at(line, 0));
+    u_core.store(dw_at(line, 5), 8'h0f);
+    u_core.control(CtrlFence);
+    wait_idle();
+    probe_and_expect(line, inval[0], (inval != 0) ? MesiI : MesiS, 1'b1, what);
+    expect_state_after_snoop(line, (inval != 0) ? MesiI : MesiS, what);
+
+    // E
+    line = set_line(41, inval);
+    what = $sformatf("E line, %s", (inval != 0) ? "SNP_INVAL" : "SNP_SHARED");
+    u_core.load(dw_at(line, 0));
+    wait_idle();
+    if (u_home.last_fill_state != MesiE) fail($sformatf("%s: setup: the line was granted %s", what, u_home.last_fill_state.name()));
+    probe_and_expect(line, inval[0], (inval != 0) ? MesiI : MesiS, 1'b0, what);
+    expect_state_after_snoop(line, (inval != 0) ? MesiI : MesiS, what);
+
+    // S
+    line = set_line(42, inval);
+    what = $sformatf("S line, %s", (inval != 0) ? "SNP_INVAL" : "SNP_SHARED");
+    u_peer0.load(dw_at(line, 0));
+    wait_idle();
+    u_core.load(dw_at(line, 0));
+    wait_idle();
+    if (u_home.last_fill_state != MesiS) fail($sformatf("%s: setup: the line was granted %s", what, u_home.last_fill_state.name()));
+    probe_and_expect(line, inval[0], (inval != 0) ? MesiI : MesiS, 1'b0, what);
+    expect_state_after_snoop(line, (inval != 0) ? MesiI : MesiS, what);
+
+    // never held
+    line = set_line(43, inval);
+    what = $sformatf("absent line, %s", (inval != 0) ? "SNP_INVAL" : "SNP_SHARED");
+    probe_and_expect(line, inval[0], MesiI, 1'b0, what);
+    expect_state_after_snoop(line, MesiI, what);
+
+    // E line evicted silently
+    line = set_line(44, 40 * inval);
+    what = $sformatf("clean line evicted, %s", (inval != 0) ? "SNP_INVAL" : "SNP_SHARED");
+    u_core.load(dw_at(line, 0));
+    wait_idle();
+    for (int tag = 1; tag <= 16; tag++) begin
+      u_core.load(dw_at(set_line(44, 16 * inval + tag), 0));
+      wait_idle();
+    end
+    probe_and_expect(line, inval[0], MesiI, 1'b0, what);
+    expect_state_after_snoop(line, MesiI, what);
+
+    // dirty line in its write-back entry, data taken and WB_ACK late
+    line = set_line(47 + inval, 0);
+    what = $sformatf("write-back entry waiting for WB_ACK, %s", (inval != 0) ? "SNP_INVAL" : "SNP_SHARED");
+    u_core.store(dw_at(line, 6), 8'hf0);
+    u_core.control(CtrlFence);
+    wait_idle();
+    u_home.ack_delay = 400;
+    evict_dirty(line, 47 + inval, 1);
+    for (int waited = 0; u_home.holder(line, AgentDut) == HoldOwned; waited++) begin
+      if (waited > 400) fail($sformatf("%s: setup: the write-back data did not arrive", what));
+      @(posedge clk);
+    end
+    u_home.ack_delay = 0;
+    if (!u_home.write_back_open(line)) fail($sformatf("%s: setup: the WB_ACK came before the probe", what));
+    probe_and_expect(line, inval[0], MesiI, 1'b1, what);
+    wait_idle();
+    expect_state_after_snoop(line, MesiI, what);
+  end
+  finish_test();
+endtask
+
+// a snoop meeting the drain of a store to its line: the store is never lost
+task automatic test_snoop_vs_drain();
+  line_t line;
+  int unsigned row;
+  int trial;
+  int unsigned uniques;
+  int refetched;
+  int in_snoop_data;
+  int unsigned gap;
+  longint unsigned base_stores;
+  u_home.credit_hold_permille = 0;
+  u_peer0.snoop_delay_max = 1;
+  u_peer1.snoop_delay_max = 1;
+  apply_reset(4);
+  trial = 0;
+  refetched = 0;
+  in_snoop_data = 0;
+  for (int kind = 0; kind < 3; kind++) begin
+    for (int dirty = 0; dirty < 2; dirty++) begin
+      for (int offset = -7; offset < 12; offset++) begin
+        line = set_line(16 + trial % 24, 1 + trial / 24);
+        row = trial % 4;
+        if (dirty != 0) begin
+          u_core.store(dw_at(line, 7 - row), 8'h01);
+          u_core.control(CtrlFence);
+        end else begin
+          u_core.load(dw_at(line, 0));
+        end
+        wait_idle();
+        if (dirty == 0 && u_home.last_fill_state != MesiE) fail("setup: a line was not granted E");
+
+        // A full row drains at once. The snoop is sent up to seven cycles before the stores or
+        // up to eleven cycles after them.
+        uniques = u_home.unique_reads_of(line);
+        base_stores = u_core.stores_accepted;
+        gap = (offset < 0) ? -offset - 1 : 0;
+        u_core.store(dw_at(line, 2 * row), 8'hff, gap);
+        u_core.store(dw_at(line, 2 * row + 1));
+        if (offset >= 0) begin
+          wait_stores(base_stores + 2);
+          wait_cycles(offset);
+        end
+        if (kind == 2) u_peer1.store(dw_at(line, 2 * row + 1), 8'hf0);
+        else u_home.probe(line, kind[0]);
+        wait_idle();
+        if (pending_bytes(dw_at(line, 2 * row), 8'hff) == 0) in_snoop_data++;
+
+        u_core.control(CtrlFence);
+        wait_idle();
+        if (u_home.unique_reads_of(line) != uniques) refetched++;
+        u_peer0.load(dw_at(line, 2 * row));
+        u_peer0.load(dw_at(line, 2 * row + 1));
+        wait_idle();
+        trial++;
+      end
+    end
+  end
+  info($sformatf("%0d trials: store data carried by the snoop in %0d, line fetched again for the store in %0d", trial,
+                 in_snoop_data, refetched));
+  if (in_snoop_data == 0 || refetched == 0) fail("setup: the sweep did not reach both orders of snoop and drain");
+  finish_test();
+endtask
+
+// store-to-load forwarding in program order, with loads and stores paired in one cycle
+task automatic forward_sequence(line_t hit_lines[$], line_t miss_line, int unsigned count);
+  longint unsigned loads;
+  longint unsigned stores;
+  dw_t dw;
+  dw_t fill_dw;
+  int unsigned pick;
+  int unsigned gap;
+  loads = u_core.loads_accepted;
+  stores = u_core.stores_accepted;
+  for (int unsigned i = 0; i < count; i++) begin
+    if (chance(250)) dw = dw_at(miss_line, urange(0, 3));
+    else dw = dw_at(hit_lines[0], urange(0, 3));
+    pick = urange(0, 999);
+    gap = chance(700) ? 0 : urange(1, 9);
+    if (pick < 300) begin
+      u_core.store(dw, random_be(), gap, loads, stores);
+      stores++;
+    end else if (pick < 650) begin
+      u_core.load(dw, random_be(), gap, loads, stores);
+      loads++;
+    end else if (pick < 900) begin
+      u_core.store(dw, random_be(), gap, loads, stores);
+      u_core.load(dw, chance(300) ? 8'hff : random_be(), gap, loads, stores);
+      stores++;
+      loads++;
+    end else begin
+      // other rows keep four or more entries occupied so entries of one row drain under new stores
+      fill_dw = dw_at(hit_lines[1 + urange(0, hit_lines.size() - 2)], urange(0, 7));
+      u_core.store(fill_dw, 8'h01 << urange(0, 7), 0, loads, stores);
+      stores++;
+    end
+  end
+endtask
+
+task automatic test_store_forwarding();
+  line_t hit_lines[$];
+  longint unsigned pairs;
+  u_home.credit_hold_permille = 100;
+  apply_reset(4);
+  for (int k = 0; k < 6; k++) hit_lines.push_back(set_line(56 + k, 0));
+  foreach (hit_lines[k]) for (int dw = 0; dw < 8; dw++) u_core.store(dw_at(hit_lines[k], dw));
+  u_core.control(CtrlFence);
+  wait_idle();
+
+  // byte overlays on one row, loads fully and partly covered
+  u_core.store(dw_at(hit_lines[0], 0), 8'h0f);
+  u_core.load(dw_at(hit_lines[0], 0), 8'h0f, 0, 0, u_core.stores_accepted + 1);
+  u_core.load(dw_at(hit_lines[0], 0), 8'hff, 0, 0, u_core.stores_accepted + 1);
+  u_core.load(dw_at(hit_lines[0], 0), 8'hf0, 0, 0, u_core.stores_accepted + 1);
+  wait_idle();
+
+  pairs = u_core.same_cycle_overlaps;
+  for (int round = 0; round < 4; round++) begin
+    forward_sequence(hit_lines, set_line(62, round), 600);
+    if (round % 2 == 1) u_core.control(CtrlFence);
+    wait_idle();
+  end
+  info($sformatf("store and load to one doubleword with common bytes accepted in the same cycle: %0d",
+                 u_core.same_cycle_overlaps - pairs));
+  if (u_core.same_cycle_overlaps - pairs < 20) fail("setup: fewer than 20 same-cycle store and load pairs were accepted");
+  finish_test();
+endtask
+
+// the core and both peers store to one line: every store lands and the core's fences complete
+task automatic test_store_line_contention();
+  line_t x;
+  line_t pool[$];
+  int unsigned worst;
+  x = set_line(37, 0);
+  pool.push_back(x);
+  u_home.credit_hold_permille = 100;
+  u_home.miss_latency_min = 2;
+  u_home.miss_latency_max = 30;
+  apply_reset(4);
+
+  // directed bursts
+  for (int i = 0; i < 60; i++) begin
+    u_peer0.store(dw_at(x, urange(0, 7)), random_be());
+    u_peer1.store(dw_at(x, urange(0, 7)), random_be());
+    if (i % 3 == 0) u_peer0.load(dw_at(x, urange(0, 7)));
+    if (i % 4 == 0) u_peer1.load(dw_at(x, urange(0, 7)));
+  end
+  for (int i = 0; i < 200; i++) begin
+    u_core.store(dw_at(x, urange(0, 7)), random_be(), urange(0, 3));
+    if (i % 2 == 0) u_core.load(dw_at(x, urange(0, 7)), random_be(), urange(0, 3));
+  end
+  u_core.control(CtrlFence);
+  wait_idle();
+
+  // the peers keep storing while the core stores and fences
+  u_core.max_fence_latency = 0;
+  u_peer0.pool = pool;
+  u_peer1.pool = pool;
+  u_peer0.store_permille = 800;
+  u_peer1.store_permille = 800;
+  u_peer0.op_permille = 500;
+  u_peer1.op_permille = 500;
+  for (int round = 0; round < 20; round++) begin
+    for (int i = 0; i < 8; i++) u_core.store(dw_at(x, urange(0, 7)), random_be(), urange(0, 2));
+    u_core.load(dw_at(x, urange(0, 7)));
+    u_core.control(CtrlFence);
+  end
+  wait_core_idle();
+  worst = u_core.max_fence_latency;
+  info($sformatf("slowest fence under contention %0d cycles, peer ops %0d", worst,
+                 u_peer0.loads_done + u_peer0.stores_done + u_peer1.loads_done + u_peer1.stores_done));
+  if (worst > watchdog_limit) fail($sformatf("a fence took %0d cycles while the peers stored to its line", worst));
+  finish_test();
+endtask
+
+// protocol model, case 2: an errored fill for an upgrade invalidates the S copy
+task automatic test_protocol_errored_upgrade();
+  line_t x;
+  int first_snoop;
+  longint unsigned snoops;
+  longint unsigned errors;
+  int unsigned reads;
+  u_home.credit_hold_permille = 0;
+  u_peer0.evict_permille = 0;
+  u_peer1.evict_permille = 0;
+  apply_reset(4);
+  x = set_line(18, 2);
+  u_core.load(dw_at(x, 0));
+  wait_idle();
+  if (u_home.last_fill_state != MesiE) fail("setup: the line was not granted E");
+  first_snoop = u_home.snoop_log.size();
+  u_peer0.load(dw_at(x, 0));
+  wait_idle();
+  if (last_snoop_of(x, first_snoop) < 0 || u_home.snoop_log[last_snoop_of(x, first_snoop)].state != MesiS) begin
+    fail("setup: the peer's read did not leave the line S in the core");
+  end
+
+  // the upgrade gets an errored fill and its store is dropped
+  errors = u_home.error_acks;
+  u_home.forced_errors.push_back(x);
+  u_core.store(dw_at(x, 1), 8'h01);
+  u_core.control(CtrlFence);
+  wait_idle();
+  if (u_home.error_acks != errors + 1) fail("setup: the errored upgrade fill got no COMP_ACK");
+
+  // the directory no longer lists the core, so the peer's RD_UNIQUE does not snoop it
+  snoops = u_home.dut_snoops;
+  for (int dw = 0; dw < 8; dw++) u_peer1.store(dw_at(x, dw));
+  wait_idle();
+  if (u_home.dut_snoops != snoops) fail("setup: the home node snooped the core after its errored upgrade");
+  reads = u_home.reads_of(x);
+  for (int dw = 0; dw < 8; dw++) u_core.load(dw_at(x, dw));
+  wait_idle();
+  if (u_home.reads_of(x) != reads + 1) fail("the S copy survived an errored upgrade fill: the next load hit");
+  finish_test();
+endtask
+
+// protocol model, case 3: write-backs waiting for REQ credits while reads are parked behind busy lines
+task automatic test_protocol_writeback_credits();
+  line_t dirty[$];
+  line_t fresh[$];
+  line_t parked[$];
+  longint unsigned reads;
+  u_home.credit_hold_permille = 0;
+  u_home.req_depth = 1;
+  u_home.miss_latency_min = 100;
+  u_home.miss_latency_max = 100;
+  apply_reset(4);
+  for (int tag = 0; tag < 8; tag++) dirty.push_back(set_line(50, tag));
+  for (int tag = 8; tag < 13; tag++) fresh.push_back(set_line(50, tag));
+  parked.push_back(set_line(51, 0));
+  parked.push_back(set_line(52, 0));
+  foreach (dirty[i]) u_core.store(dw_at(dirty[i], i));
+  u_core.control(CtrlFence);
+  wait_idle();
+  if (u_home.dut_write_backs != 0) fail("setup: a line of the full set was written back early");
+
+  // the peers' transactions stay open until the core acknowledges the last fill into the set
+  u_home.peer_hold[parked[0]] = 1'b1;
+  u_home.peer_hold[parked[1]] = 1'b1;
+  u_peer0.store(dw_at(parked[0], 0));
+  u_peer1.store(dw_at(parked[1], 0));
+  while (!u_home.busy.exists(parked[0]) || !u_home.busy.exists(parked[1])) @(posedge clk);
+
+  // two reads parked behind the peers, then five store misses whose fills need dirty victims
+  reads = u_home.dut_reads;
+  u_core.load(dw_at(parked[0], 1));
+  u_core.load(dw_at(parked[1], 1));
+  foreach (fresh[i]) u_core.store(dw_at(fresh[i], 0));
+  while (u_home.dut_reads < reads + 7) @(posedge clk);
+  if (line_set(u_home.last_read_line) != 50) fail("setup: the last read was not a fill into the dirty set");
+  u_home.peer_release_line = u_home.last_read_line;
+  u_home.peer_release_armed = 1'b1;
+
+  // With one REQ credit in the pool, the core holds at most one when the home node stops
+  // returning them, and one more read uses it up.
+  u_home.hold_req = 1'b1;
+  u_core.load(dw_at(set_line(55, 0), 0));
+  wait_cycles(400);
+  if (u_home.dut_write_backs != 0) fail("setup: a write-back went out without a REQ credit");
+  if (u_home.dut_fills - u_home.comp_acks == 0) fail("setup: no fill was waiting for a write-back entry");
+  if (!u_home.peer_release_armed) fail("setup: the peers were released before the core acknowledged the last fill");
+
+  // credits return and everything must complete
+  u_home.hold_req = 1'b0;
+  u_core.control(CtrlFence);
+  wait_idle();
+  if (u_home.dut_write_backs < 5) fail($sformatf("only %0d write-backs for five fills into a full dirty set",
+                                                 u_home.dut_write_backs));
+  foreach (parked[i]) u_peer0.load(dw_at(parked[i], 0));
+  foreach (fresh[i]) u_peer1.load(dw_at(fresh[i], 0));
+  wait_idle();
+  finish_test();
+endtask
+
+// protocol model rules: a read sent before the COMP_ACK of the previous fill of the line, and a
+// read from a core that the directory still lists after a silent eviction
+task automatic test_protocol_read_before_ack();
+  line_t x;
+  line_t y;
+  longint unsigned reads;
+  longint unsigned acks;
+  u_home.credit_hold_permille = 0;
+  u_home.hold_rsp = 1'b1;
+  apply_reset(4);
+  x = set_line(53, 0);
+  y = set_line(54, 0);
+
+  // an errored fill whose COMP_ACK waits for an RSP credit, then the load again
+  u_home.forced_errors.push_back(x);
+  reads = u_home.dut_reads;
+  acks = u_home.comp_acks;
+  u_core.load(dw_at(x, 0));
+  wait_core_idle();
+  u_core.load(dw_at(x, 0));
+  u_core.load(dw_at(x, 3), 8'h0f);
+  wait_cycles(200);
+  if (u_home.comp_acks != acks) fail("setup: a COMP_ACK was sent without an RSP credit");
+  info($sformatf("reads of the line before its COMP_ACK: %0d", u_home.dut_reads - reads));
+  u_home.hold_rsp = 1'b0;
+  wait_idle();
+  if (u_home.reads_of(x) != 2) fail($sformatf("the line was read %0d times, expected the errored read and one retry",
+                                              u_home.reads_of(x)));
+  u_core.load(dw_at(x, 0));
+  wait_idle();
+
+  // an E line dropped silently and read again while the directory lists the core as owner
+  u_core.load(dw_at(y, 0));
+  wait_idle();
+  for (int tag = 1; tag <= 16; tag++) begin
+    u_core.load(dw_at(set_line(54, tag), 0));
+    wait_idle();
+  end
+  if (u_home.holder(y, AgentDut) != HoldOwned) fail("setup: the directory does not list the core as owner");
+  u_core.load(dw_at(y, 1));
+  wait_idle();
+  if (u_home.reads_of(y) != 2) fail($sformatf("the silently evicted line was read %0d times, expected 2", u_home.reads_of(y)));
+  finish_test();
+endtask
+
+// a reset after an SNP_RSP that announced data and after a WR_BACK, both before their data beats
+task automatic test_reset_lost_data();
+  line_t x;
+  line_t y;
+  int first_snoop;
+  longint unsigned lost;
+  x = set_line(57, 0);
+  y = set_line(58, 0);
+  u_home.credit_hold_permille = 0;
+  u_peer0.evict_permille = 0;
+  u_peer1.evict_permille = 0;
+  u_home.hold_dat_snp = 1'b1;
+  u_home.hold_dat_wb = 1'b1;
+  apply_reset(4);
+  u_core.store(dw_at(x, 3));
+  u_core.store(dw_at(y, 5), 8'h3c);
+  u_core.control(CtrlFence);
+  wait_idle();
+  evict_dirty(y, 58, 1);
+
+  first_snoop = u_home.snoop_log.size();
+  u_peer0.load(dw_at(x, 3));
+  for (int waited = 0; last_snoop_of(x, first_snoop) < 0; waited++) begin
+    if (waited > 400) fail("setup: the peer's read was not snooped");
+    @(posedge clk);
+  end
+  if (!u_home.snoop_log[last_snoop_of(x, first_snoop)].data) fail("setup: the SNP_RSP of the dirty line announced no data");
+  wait_cycles(10);
+  if (u_home.dut_snoop_data != 0 || !u_home.write_back_open(y)) fail("setup: a data beat left without a credit");
+
+  // both lines are lost, and the L2 copies from before the stores are memory again
+  lost = u_home.lost_at_reset;
+  apply_reset(2);
+  u_home.hold_dat_snp = 1'b0;
+  u_home.hold_dat_wb = 1'b0;
+  if (u_home.lost_at_reset != lost + 2) begin
+    fail($sformatf("reset: %0d lines counted lost, expected the 2 whose data beats never left", u_home.lost_at_reset - lost));
+  end
+  u_core.load(dw_at(x, 3));
+  u_core.load(dw_at(y, 5));
+  u_peer1.load(dw_at(x, 3));
+  u_peer1.load(dw_at(y, 5));
+  wait_idle();
+  finish_test();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
@@ -689,6 +1563,19 @@ task automatic run_test(string name);
     "regs_access": test_regs_access();
     "random_plain": test_random(1'b0);
     "random_reset": test_random(1'b1);
+    "load_replay_younger_store": test_load_replay_younger_store();
+    "hit_under_miss": test_hit_under_miss();
+    "miss_merge_line": test_miss_merge_line();
+    "drain_starvation": test_drain_starvation();
+    "warmup_spread": test_warmup_spread();
+    "snoop_outcomes": test_snoop_outcomes();
+    "snoop_vs_drain": test_snoop_vs_drain();
+    "store_forwarding": test_store_forwarding();
+    "store_line_contention": test_store_line_contention();
+    "protocol_errored_upgrade": test_protocol_errored_upgrade();
+    "protocol_writeback_credits": test_protocol_writeback_credits();
+    "protocol_read_before_ack": test_protocol_read_before_ack();
+    "reset_lost_data": test_reset_lost_data();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
