@@ -91,31 +91,37 @@ Plain path
        in which each ready is high. Outputs during reset and the two
        synchronizer cycles.
      -
-     - planned
+     - exists
    * - ``reset_mid_traffic``
      - Reset with every channel busy, at many points. No response after
        reset for a request before it. Traffic resumes cleanly.
      -
      - planned
+   * - ``reset_lost_data``
+     - Reset after an SNP_RSP that announced data and after a WR_BACK, both
+       with their data beats held by credits. Both lines are lost, and loads
+       of the block and a peer return the L2 copies.
+     -
+     - exists
    * - ``link_credit_start``
      - Credits returned as early as allowed, with ``hn_link_ready_i`` before
        and after ``link_ready_o``. The first miss completes.
      - DR6
-     - planned
+     - exists
    * - ``load_hit_latency``
      - Load-to-use on hits.
      -
-     - planned
+     - exists
    * - ``store_forwarding``
      - Byte overlays from one and several entries, same-cycle store and load,
        partial byte enables, loads fully served by the store buffer.
      -
-     - planned
+     - exists
    * - ``load_replay_younger_store``
      - Six entries occupied, a load loses its way, a younger store merges
        into the entry it reads. The load returns the older bytes.
      - 2nd review 4
-     - planned
+     - exists
    * - ``load_replay_progress``
      - Steady store pressure on the way of a load. The load is answered
        within its replay bound.
@@ -124,40 +130,51 @@ Plain path
    * - ``hit_under_miss``
      - Hits answered while misses are outstanding, out of order by id.
      -
-     - planned
+     - exists
    * - ``miss_merge_line``
      - Two misses to one line: load and load, load and store, a store
        joining RD_SHARED granted E and granted S.
      -
-     - planned
+     - exists
    * - ``miss_behind_writeback``
      - A dirty eviction with its data beat held by credits, then a load of
        the same line. The RD_SHARED waits for the WB_ACK.
      - DR7
-     - planned
+     - exists
    * - ``store_upgrade_shared``
      - Store to an S line, with and without an SNP_INVAL before the fill.
        The fill overwrites the recorded way, and no set holds a line twice.
      - DR8
-     - planned
+     - exists
    * - ``drain_starvation``
-     - A spin loop of loads on the way of a pending store. The store becomes
-       visible within a bound.
+     - A spin loop of loads on the line of a pending store, or on another
+       line of its way. A snoop 64 cycles after the store is accepted finds
+       it in the line. The interface gives no bound, so the 64 cycles are the
+       testbench's figure.
      - DR9
-     - planned
+     - exists
    * - ``warmup_spread``
-     - After reset, lines of a small region land in different ways.
+     - After reset, eight lines of one set, filled by loads with lines of
+       other sets in between, by stores, and by eight misses in flight
+       together, all stay resident. No line is read twice or written back.
      - DR9
-     - planned
+     - exists
    * - ``snoop_outcomes``
-     - Each snoop on I, S, E and M lines, on a line with a write-back entry,
-       and on an absent line.
+     - SNP_SHARED and SNP_INVAL on M, E and S lines, on an absent line, on a
+       clean line evicted silently, and on a line in a write-back entry whose
+       data beat waits for a credit or whose WB_ACK is late. The final state,
+       the data flag and the data are checked, and the final state again by
+       the next load and store.
      -
-     - planned
+     - exists
    * - ``snoop_vs_drain``
-     - Snoop in S1 or S2 with a drain of the same line in D1 or D2.
+     - SNP_SHARED, SNP_INVAL and a peer's store to an E or M line, sent from
+       seven cycles before to eleven cycles after a full-row store to it.
+       The sweep is meant to place S1 and S2 against D1 and D2, which is not
+       observed at the ports. The store is never lost, and both orders of
+       snoop and drain occur.
      -
-     - planned
+     - exists
    * - ``snoop_vs_load_hit``
      - A load in C0 and C1 while the snoop of its line is in S2.
      - 2nd review 2
@@ -171,37 +188,61 @@ Plain path
      - A snoop every cycle with fills and drains waiting. Fills and drains
        progress and all SNP_RSPs meet their bound.
      - DR12
-     - planned
+     - exists
    * - ``store_line_contention``
      - The block and both peers store repeatedly to one line. All stores
        land.
      -
-     - planned
+     - exists
    * - ``fill_error_waiters``
      - An errored fill with waiting loads, waiting stores and an S upgrade.
        COMP_ACK is sent, the S copy is gone, the retried load is served,
        ``FILL_ERROR``, ``FILL_ERRORS`` and ``STORE_DROPS`` are set.
      - 2nd review 6
-     - planned
+     - exists
    * - ``fence_order``
      - ``CtrlFence`` waits for buffered stores, stores waiting on misses and
        stores dropped by a fill error.
      -
-     - planned
+     - exists
    * - ``control_error_ops``
      - ``CtrlBegin``, ``CtrlCommit`` and ``CtrlAbort`` answer
        ``StatusError`` and change no state.
      -
-     - planned
+     - exists
    * - ``regs_access``
      - Each register's reset value and access type, ``pslverr_o`` cases,
        write-one-to-clear, counter clear against a same-cycle event.
      -
-     - planned
-   * - One test per protocol-model counterexample
-     - The trace found by the model, replayed through the home-node model.
-       The list is kept in `Protocol model <protocol_model.rst>`__.
+     - exists
+   * - ``protocol_errored_upgrade``
+     - Counterexample case 2 of `Protocol model <protocol_model.rst>`__. An
+       E line is downgraded to S by a peer's read, its upgrade gets an
+       errored fill, and a peer then writes the line without a snoop to the
+       block. The next load misses and returns the peer's data.
+     - 2nd review 6
+     - exists
+   * - ``protocol_writeback_credits``
+     - Counterexample case 3. Two reads parked behind lines whose peer
+       transactions stay open until the block acknowledges its last fill,
+       five fills into a set of dirty lines, and no REQ credit while the
+       write-back entries fill. Every request completes once credits return.
+       The home-node model takes each REQ out of its credited buffer at once,
+       which is the recommended rule, so the credit shortage is made by
+       holding credits back.
      -
+     - exists
+   * - ``protocol_read_before_ack``
+     - Rules 2 and 4 of the model. A load retried after an errored fill
+       whose COMP_ACK waits for an RSP credit sends a new read and is
+       answered with the line, whether the block sends that read before or
+       after the COMP_ACK. A line evicted silently while the directory still
+       lists the block as owner is read again.
+     -
+     - exists
+   * - Counterexample case 1
+     - Store during a clean copy. Needs transactions.
+     - 2nd review 1
      - planned
 
 .. list-table:: Random and measurement tests of the plain path
@@ -216,28 +257,28 @@ Plain path
      - Plain traffic of the block and both peers on fixed seeds, random
        credit delays on every channel, fill errors, random initial state.
      -
-     - planned
+     - exists
    * - ``random_reset``
      - As ``random_plain`` with resets at random cycles and a request in the
        first ready cycle after each.
      -
-     - planned
+     - exists
    * - ``inplace_stream``
      - Hit throughput on the in-place update stream.
      - DR9
-     - planned
+     - exists
    * - ``copy_stream``
      - Hit throughput on the copy stream.
      - DR9
-     - planned
+     - exists
    * - ``random_hit_stream``
      - Hit throughput on independent random loads and stores (reported).
      - DR9
-     - planned
+     - exists
    * - ``streaming_miss``
      - MSHR occupancy on the streaming-miss pattern.
      - DR11
-     - planned
+     - exists
 
 Unit testbenches
 ----------------
@@ -365,46 +406,71 @@ All tests run in ``make test``.
 Cover points
 ============
 
+The points of the plain path are concurrent cover properties at the end of
+the module that holds their signals, with labels starting ``c_``. ``make
+coverage`` runs the test list on both builds and fails while any of them is
+never hit. The status column gives the module and the result of that target.
+The replays of a load are counted over consecutive C1 cycles in which it loses
+its way, starting with its first C1 cycle.
+
 .. list-table:: Cover points
    :header-rows: 1
-   :widths: 74 26
+   :widths: 64 36
 
    * - Point
      - Status
-   * - Each snoop on each line state, with and without a write-back entry,
-       with ``req_tx`` set and clear
+   * - SNP_SHARED and SNP_INVAL on M, E and S lines, on an absent line and on
+       a line held only in a write-back entry
+     - ``adl_snoop``, hit
+   * - Each snoop outcome with ``req_tx`` set
      - planned
-   * - Snoop in S1 or S2 with a drain of its line in D1 or D2
-     - planned
+   * - Snoop in S1 with a drain of its line in D1 or D2
+     - ``adl_snoop``, hit
+   * - Snoop in S2 with a drain of its line in D1 or D2
+     - ``adl_pipe_drain``, hit
    * - Load in C1 while S2 or a victim invalidation takes its line
-     - planned
+     - ``adl_pipe_load``, hit
    * - Load replayed once, twice, three times or more
-     - planned
+     - ``adl_pipe_load``, hit
    * - Urgent drain by lost cycles and by occupancy
-     - planned
-   * - Store buffer full, six or more entries occupied, merge into a row
-       whose entry is draining
-     - planned
-   * - Load-wait pool full, overlay table full, eight MSHRs busy, four
-       write-back entries busy, both fill buffers busy
-     - planned
-   * - Miss held behind a write-back, WB_ACK while a snoop reads its entry
-     - planned
-   * - Fill error with loads only, stores only, both, and on an S upgrade
-     - planned
+     - ``adl_pipe_drain``, hit
+   * - Store buffer full, six or more entries occupied
+     - ``adl_pipe_sbuf``, hit
+   * - Store to the row of a draining entry. A store never merges into such an
+       entry, so the point covers the store taking another entry in a cycle in
+       which D1 or D2 releases the draining one.
+     - ``adl_pipe_sbuf``, hit
+   * - Load-wait pool full
+     - ``adl_miss_wait``, never hit
+   * - Overlay table full
+     - ``adl_miss_wait``, hit
+   * - Eight MSHRs busy, miss held behind a write-back
+     - ``adl_miss_mshr``, hit
+   * - Four write-back entries busy, WB_ACK while a snoop reads its entry
+     - ``adl_miss_wb``, hit
+   * - Both fill buffers busy
+     - ``adl_miss_fill``, hit
+   * - Fill error with loads only, stores only, both, on an S upgrade, and
+       with the S copy dropped
+     - ``adl_miss_fill``, hit
    * - Row buffer serving a load and a drain, row buffer cleared by a fill
-     - planned
+     - ``adl_data``, hit
+   * - Fill and drain waiting four cycles for tag copy 1
+     - ``adl_tag``, hit
    * - Snoop credits held back for a waiting fill or drain
-     - planned
-   * - Each credit counter at zero while a message waits
-     - planned
+     - ``adl_snoop``, hit
+   * - REQ, write-back data and snoop data credits at zero while a message
+       waits
+     - ``adl_miss_fabric``, hit
+   * - RSP out credits at zero while a message waits
+     - ``adl_snoop``, hit
    * - Reset during a transfer on each channel, a request in the first ready
        cycle
      - planned
    * - Fill response waiting for the C3 slot
-     - planned
+     - ``adl_pipe_load``, hit
    * - COMP_ACK held for waiting stores
-     - planned
+     - ``adl_miss_fill``, hit
    * - Each abort cause, each control operation in each state, commit with a
        snoop in S1 and S2
      - planned

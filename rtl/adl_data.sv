@@ -291,4 +291,14 @@ module adl_data
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ld_rb_hit && (|ld_on)))
   else $error("load served by the row buffer and a macro");
 
+  // row buffer
+  c_rb_load :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ld_rb_hit);
+
+  c_rb_drain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) dr_rb_hit);
+
+  c_rb_fill_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rb_fill_hit);
+
 endmodule

@@ -223,4 +223,15 @@ module adl_miss_fabric
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     link_up_i || (!fill_credit_o && !ack_credit_o));
 
+  // credits exhausted with a message waiting
+  c_req_credit_empty :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    req_credits_q == '0 && (req_any_wb || req_any_mshr));
+
+  c_dat_wb_credit_empty :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_credits_q == '0 && |wb_dat_ready_i);
+
+  c_dat_snp_credit_empty :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) snp_credits_q == '0 && snp_dat_valid_i);
+
 endmodule

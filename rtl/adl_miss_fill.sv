@@ -613,4 +613,33 @@ module adl_miss_fill
     end
   endfunction
 
+  // occupancy
+  c_fill_both_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) &fb_valid_q);
+
+  // fill errors by waiter
+  c_fill_error_loads :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_valid_i && fill_i.error && mshr_waiting_i[arrive_mshr] && !mshr_store_i[arrive_mshr]);
+
+  c_fill_error_stores :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_valid_i && fill_i.error && !mshr_waiting_i[arrive_mshr] && mshr_store_i[arrive_mshr]);
+
+  c_fill_error_both :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_valid_i && fill_i.error && mshr_waiting_i[arrive_mshr] && mshr_store_i[arrive_mshr]);
+
+  c_fill_error_upgrade :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_valid_i && fill_i.error && mshr_upgrade_i[arrive_mshr]);
+
+  c_fill_error_drop_shared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) error_inval);
+
+  // completion ack
+  c_comp_ack_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    |(fb_valid_q & fb_installed_q & ~fb_acked_q & ack_hold));
+
 endmodule

@@ -465,4 +465,12 @@ module adl_miss_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !install_valid_i || (valid_q[install_id_i] && joinable_q[install_id_i]));
 
+  // occupancy and write-back order
+  c_mshr_all_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) &valid_q);
+
+  c_mshr_held_by_wb :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    |(valid_q & ~req_sent_q & ~mshr_req_ready_o));
+
 endmodule

@@ -274,4 +274,11 @@ module adl_miss_wait
       fill_rsp_o
   ))));
 
+  // occupancy
+  c_wait_pool_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) &pool_valid_q);
+
+  c_overlay_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) &overlay_valid_q);
+
 endmodule

@@ -169,4 +169,11 @@ module adl_miss_wb
     end
   end
 
+  // occupancy and snoop reads
+  c_wb_all_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) &valid_q);
+
+  c_wb_ack_snoop_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ack_valid_i && snp_wb_hold_i[ack_id_i]);
+
 endmodule

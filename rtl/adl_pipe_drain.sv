@@ -369,4 +369,24 @@ module adl_pipe_drain
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(dr_data_urgent_o))
   else $error("urgent unknown");
 
+  // urgent drains
+  c_drain_urgent_lost :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (d1_valid_q && d1_lost_q == LostLimit && dr_data_rd_req_o) ||
+    (d2_valid_q && d2_lost_q == LostLimit && dr_data_wr_req_o));
+
+  c_drain_urgent_occupancy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    occupied_high_i && (dr_data_rd_req_o || dr_data_wr_req_o) &&
+    d1_lost_q != LostLimit && d2_lost_q != LostLimit);
+
+  // snoop in s2 on the drained line
+  c_snoop_s2_drain_d1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    d1_valid_q && snp_s2_valid_i && snp_s2_set_i == d1_set && d1_way_hot[snp_s2_way_i]);
+
+  c_snoop_s2_drain_d2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    d2_valid_q && snp_s2_valid_i && snp_s2_set_i == d2_set && snp_s2_way_i == d2_way_q);
+
 endmodule

@@ -450,4 +450,36 @@ module adl_pipe_load
   ))
   else $error("accepted load has unknown fields");
 
+  // line taken from a load in c1
+  c_load_c1_snoop_inval :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    c1_valid_q && snp_s2_inval_i && snp_s2_set_i == c1_set && c1_way_hot[snp_s2_way_i]);
+
+  c_load_c1_victim_inval :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    c1_valid_q && victim_inval_valid_i && victim_inval_set_i == c1_set &&
+    c1_way_hot[victim_inval_way_i]);
+
+  // load replays, counted in a row from the first c1 cycle
+  c_load_replay_once :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (c1_valid_q && c1_first_q && ld_data_req_o && !ld_data_gnt_i) ##1
+    (c1_valid_q && !c1_first_q && ld_data_req_o && ld_data_gnt_i));
+
+  c_load_replay_twice :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (c1_valid_q && c1_first_q && ld_data_req_o && !ld_data_gnt_i) ##1
+    (c1_valid_q && !c1_first_q && ld_data_req_o && !ld_data_gnt_i) ##1
+    (c1_valid_q && !c1_first_q && ld_data_req_o && ld_data_gnt_i));
+
+  c_load_replay_three :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (c1_valid_q && c1_first_q && ld_data_req_o && !ld_data_gnt_i) ##1
+    (c1_valid_q && !c1_first_q && ld_data_req_o && !ld_data_gnt_i) ##1
+    (c1_valid_q && !c1_first_q && ld_data_req_o && !ld_data_gnt_i));
+
+  // response slot
+  c_fill_rsp_wait_slot :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fill_rsp_valid_i && !fill_rsp_ready_o);
+
 endmodule

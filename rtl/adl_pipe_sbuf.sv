@@ -478,4 +478,19 @@ module adl_pipe_sbuf
   ))
   else $error("accepted store has unknown address or byte enables");
 
+  // occupancy
+  c_sb_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) &valid);
+
+  c_sb_six_occupied :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) occupied_high_o);
+
+  // A store never merges into a draining entry. Its row is seen only when d1 or
+  // d2 releases the entry, so the refusal is covered in those cycles.
+  c_sb_no_merge_draining :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    st_write && !(|merge_sel) &&
+    ((d1_release_i && row_q[d1_release_entry_i] == st_row) ||
+     (d2_release_i && row_q[d2_release_entry_i] == st_row)));
+
 endmodule

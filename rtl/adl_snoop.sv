@@ -671,4 +671,62 @@ module adl_snoop
     rsp_valid_o && rsp_snoop_q |-> busy_q[rsp_entry_q] && !rsp_done_q[rsp_entry_q])
   else $error("second SNP_RSP for one snoop");
 
+  // snoop outcomes by line state and op
+  c_snoop_m_shared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && !s1_inval && s1_hit && s1_mesi == MesiM);
+
+  c_snoop_m_inval :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_inval && s1_hit && s1_mesi == MesiM);
+
+  c_snoop_e_shared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && !s1_inval && s1_hit && s1_mesi == MesiE);
+
+  c_snoop_e_inval :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_inval && s1_hit && s1_mesi == MesiE);
+
+  c_snoop_s_shared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && !s1_inval && s1_hit && s1_mesi == MesiS);
+
+  c_snoop_s_inval :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_inval && s1_hit && s1_mesi == MesiS);
+
+  c_snoop_absent_shared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && !s1_inval && !s1_hit && !snp_wb_hit_i);
+
+  c_snoop_absent_inval :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_inval && !s1_hit && !snp_wb_hit_i);
+
+  c_snoop_wb_shared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && !s1_inval && !s1_hit && snp_wb_hit_i);
+
+  c_snoop_wb_inval :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_inval && !s1_hit && snp_wb_hit_i);
+
+  // drain of the snooped line
+  c_snoop_s1_drain_d1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && dr_d1_valid_i && dr_d1_line_i == s1_line_q);
+
+  c_snoop_s1_drain_d2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q && s1_drain_match);
+
+  // credits
+  c_snoop_credit_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    link_up_i && tag_starved_i && owed_q != '0);
+
+  c_rsp_credit_empty :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    !rsp_credit_ok && (|rsp_pend_q || comp_ack_valid_i));
+
 endmodule

@@ -526,4 +526,14 @@ module adl_tag
   )] inside {MesiI, MesiS})
   else $error("line above S after a snoop update to S");
 
+  // copy 1 starvation
+  c_tag_starved_fill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_wr_wait_q == WaitCountWidth'(StarveCycles) ||
+    fill_rd_wait_q == WaitCountWidth'(StarveCycles));
+
+  c_tag_starved_drain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    dr_wait_q == WaitCountWidth'(StarveCycles));
+
 endmodule

@@ -347,8 +347,10 @@ module tb_home
                        line, differs));
       end
     end
-    foreach (lost[line]) tb_model_pkg::adopt_line(line, l2_line(line));
-    lost_at_reset += longint'(lost.num());
+    foreach (lost[line]) begin
+      if (tb_model_pkg::first_difference(line, l2_line(line)) >= 0) lost_at_reset++;
+      tb_model_pkg::adopt_line(line, l2_line(line));
+    end
     clear();
   endfunction
 

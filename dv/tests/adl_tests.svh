@@ -1534,7 +1534,7 @@ task automatic test_reset_lost_data();
   u_home.hold_dat_snp = 1'b0;
   u_home.hold_dat_wb = 1'b0;
   if (u_home.lost_at_reset != lost + 2) begin
-    fail($sformatf("reset: %0d lines counted lost, expected the 2 whose data beats never left", u_home.lost_at_reset - lost));
+    fail($sformatf("reset: %0d lines lost newer data, expected the 2 whose data beats never left", u_home.lost_at_reset - lost));
   end
   u_core.load(dw_at(x, 3));
   u_core.load(dw_at(y, 5));
