@@ -379,6 +379,8 @@ module tb_top
     $display("MEASURE %s %0.4f target %0.4f %s", name, value, target, verdict);
   endfunction
 
+  `include "adl_tx_tests.svh"
+  `include "adl_reg_tests.svh"
   `include "adl_tests.svh"
 
   initial begin

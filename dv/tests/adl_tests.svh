@@ -1576,6 +1576,11 @@ task automatic run_test(string name);
     "protocol_writeback_credits": test_protocol_writeback_credits();
     "protocol_read_before_ack": test_protocol_read_before_ack();
     "reset_lost_data": test_reset_lost_data();
-    default: fail($sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      run_tx_test(name, found);
+      if (!found) run_reg_test(name, found);
+      if (!found) fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask
