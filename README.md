@@ -83,7 +83,7 @@ make test
 | Load-to-use on a hit | 3 cycles | 3 cycles | `make test` |
 | Hit throughput, in-place stream | 1 load + 1 store per cycle | 1.00 + 1.00 | `make test` |
 | Hit throughput, copy stream | 1 load + 1 store per cycle | 1.00 + 1.00 | `make test` |
-| Hit throughput, random stream | reported | 0.71 loads + 0.89 stores per cycle | `make test` |
+| Hit throughput, random stream | 1 load + 1 store per cycle | 0.71 + 0.89, missed | `make test` |
 | MSHRs busy, streaming misses, 40-cycle L2 | at least 7 | 7.84 (6.40 from request to fill) | `make test` |
 | SNP_RSP after snoop acceptance | at most 8 cycles | checked on every snoop | `make test` |
 | Data-macro enables per access, random transactional mix | at most 1.3 | not measured (needs transactions) | `make test` |
@@ -115,6 +115,10 @@ constraints. It has not been run for this release.
   are not measured. On the random hit stream the data-macro figure is 1.49
   enables per access and the tag figure 1.00, which is a plain stream and not
   the target's mix.
+- The random hit stream misses the hit throughput target: 0.71 loads and
+  0.89 stores per cycle against 1 + 1 (`make test`). Random rows make loads
+  and drains collide on one way's single-port macro, and the row buffer
+  rarely helps.
 - `make pnr` and the gate-level simulation from unknown state have not been
   run.
 - The test `reset_lost_data` fails and is listed as known: after a reset
