@@ -162,8 +162,7 @@ Data array
 
 Every client names a way and a macro row. Per way and cycle, the priority is
 snoop read, then fill and victim engine, then load read, then drain. A drain
-that raises ``dr_data_urgent``, or ``dr_data_pressure`` without
-``ld_data_urgent``, goes ahead of the load. A read that hits the
+that raises ``dr_data_urgent`` goes ahead of the load. A read that hits the
 row buffer (the last row read, with its set, way and row) is granted without
 a macro enable and returns the buffered row in the next cycle. Every write
 to that row updates the buffer, and a fill write to its set and way clears
@@ -189,15 +188,8 @@ it. Read data reflects the row before any write granted in the same cycle.
      - D2 row write. Between the two drain requests the write goes first.
    * - ``dr_data_urgent``
      - pipe to data
-     - the drain has lost its way two cycles in a row
-   * - ``dr_data_pressure``
-     - pipe to data
-     - six or more store-buffer entries are occupied. The drain goes ahead
-       of a load unless ``ld_data_urgent`` is high.
-   * - ``ld_data_urgent``
-     - pipe to data
-     - the load in C1 has replayed two cycles in a row. It goes ahead of a
-       drain that raises only ``dr_data_pressure``.
+     - the drain has lost its way two cycles in a row, or six or more
+       store-buffer entries are occupied
    * - ``fill_data_req``, ``fill_data_we``, ``fill_data_way``,
        ``fill_data_row``, ``fill_data_wdata``, ``fill_data_gnt``,
        ``fill_data_rdata``
@@ -263,35 +255,6 @@ joined in that cycle, before it is freed. It is freed once its loads are
 answered and its COMP_ACK is sent, and until then it keeps its way reserved
 and turns away drain misses to its line.
 
-Clean copies
-------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - signal
-     - direction
-     - meaning
-   * - ``dr_clean_busy``
-     - miss to pipe
-     - the line of the drain in D1 (``dr_d1_line``) has a write-back entry
-       without its WB_ACK, or a clean-copy request that is not yet sent. The
-       drain is cancelled and tried again later, whether it is
-       transactional or not.
-   * - ``dr_clean_valid``, ``dr_clean_line``, ``dr_clean_way``,
-       ``dr_clean_ready``
-     - pipe to miss
-     - D1 transactional drain that hits an M line with W clear. When ready,
-       adl_miss has taken a write-back entry for the clean copy (four row
-       reads and WR_CLEAN). Either way the drain is cancelled and tried
-       again later. Its WB_ACK raises ``clean_ack_valid``, the line goes
-       from M to E, and the next pass of the drain writes the row and sets W.
-   * - ``tx_abort``
-     - txc to miss
-     - a clean-copy request whose REQ is not yet sent is dropped with its
-       entry. A WR_CLEAN already sent completes, and its WB_ACK changes the
-       line only if it is still M.
-
 Miss unit and registers
 -----------------------
 
@@ -314,13 +277,13 @@ Pipe and snoop unit
    * - signal
      - direction
      - meaning
-   * - ``dr_d1_valid``, ``dr_d1_line``, ``dr_d1_tx``
-     - pipe to snoop, miss
-     - a drain in D1, transactional when ``dr_d1_tx`` is high
-   * - ``dr_d2_valid``, ``dr_d2_line``, ``dr_d2_tx``
+   * - ``dr_d1_valid``, ``dr_d1_line``
+     - pipe to snoop
+     - a drain in D1
+   * - ``dr_d2_valid``, ``dr_d2_line``
      - pipe to snoop
      - a drain whose row write is granted this cycle. A snoop in S1 that
-       matches it treats the line as M, and as W when ``dr_d2_tx`` is high.
+       matches it treats the line as M.
    * - ``ld_c1_tx_valid``, ``ld_c1_line``, ``ld_c2_tx_valid``, ``ld_c2_line``
      - pipe to snoop
      - transactional loads in C1 and C2
