@@ -12,12 +12,14 @@ module adl_data
     input  logic [DataMacroAddrWidth-1:0] ld_data_row_i,
     output logic                          ld_data_gnt_o,
     output logic [           RowBits-1:0] ld_data_rdata_o,
+    input  logic                          ld_data_urgent_i,
 
     // drain read and write
     input  logic                          dr_data_rd_req_i,
     input  logic [          WayWidth-1:0] dr_data_rd_way_i,
     input  logic [DataMacroAddrWidth-1:0] dr_data_rd_row_i,
     input  logic                          dr_data_urgent_i,
+    input  logic                          dr_data_pressure_i,
     output logic                          dr_data_rd_gnt_o,
     output logic [           RowBits-1:0] dr_data_rdata_o,
     input  logic                          dr_data_wr_req_i,
@@ -108,17 +110,21 @@ module adl_data
   end
 
   // per-way arbitration
+  // Occupancy alone puts the drain ahead of the load only until the load has
+  // lost twice, so a store stream cannot hold a load in C1.
+  logic               drain_first;
   logic [NumWays-1:0] fill_win;
   logic [NumWays-1:0] ld_win;
   logic [NumWays-1:0] dr_wr_win;
   logic [NumWays-1:0] dr_rd_win;
   logic [NumWays-1:0] snoop_or_fill;
 
+  assign drain_first = dr_data_urgent_i | (dr_data_pressure_i & ~ld_data_urgent_i);
   assign snoop_or_fill = snp_on | fill_on;
   assign fill_win = fill_on & ~snp_on;
-  assign ld_win = ld_on & ~snoop_or_fill & ~({NumWays{dr_data_urgent_i}} & (dr_wr_on | dr_rd_on));
-  assign dr_wr_win = dr_wr_on & ~snoop_or_fill & ~({NumWays{~dr_data_urgent_i}} & ld_on);
-  assign dr_rd_win = dr_rd_on & ~snoop_or_fill & ~({NumWays{~dr_data_urgent_i}} & ld_on) & ~dr_wr_on;
+  assign ld_win = ld_on & ~snoop_or_fill & ~({NumWays{drain_first}} & (dr_wr_on | dr_rd_on));
+  assign dr_wr_win = dr_wr_on & ~snoop_or_fill & ~({NumWays{~drain_first}} & ld_on);
+  assign dr_rd_win = dr_rd_on & ~snoop_or_fill & ~({NumWays{~drain_first}} & ld_on) & ~dr_wr_on;
 
   assign ld_data_gnt_o = ld_rb_hit | (|ld_win);
   assign dr_data_rd_gnt_o = dr_rb_hit | (|dr_rd_win);
@@ -290,6 +296,39 @@ module adl_data
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ld_rb_hit && (|ld_on)))
   else $error("load served by the row buffer and a macro");
+
+  a_urgent_load_over_pressure :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ld_data_req_i && ld_data_urgent_i && !dr_data_urgent_i &&
+                   !snoop_or_fill[ld_data_way_i] |-> ld_data_gnt_o)
+  else $error("urgent load lost its way to a drain that is not urgent");
+
+  a_urgent_drain_over_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dr_data_urgent_i && ld_on[dr_data_wr_way_i] && dr_wr_on[dr_data_wr_way_i] &&
+                   !snoop_or_fill[dr_data_wr_way_i] |-> dr_data_wr_gnt_o && !ld_data_gnt_o)
+  else $error("urgent drain write lost its way to a load");
+
+  a_urgency_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {dr_data_urgent_i, dr_data_pressure_i, ld_data_urgent_i}
+  ))
+  else $error("urgency unknown");
+
+  // load against drain
+  c_pressure_over_load :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    dr_data_pressure_i && !dr_data_urgent_i && !ld_data_urgent_i &&
+    |((dr_wr_win | dr_rd_win) & ld_on));
+
+  c_urgent_load_over_pressure :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    dr_data_pressure_i && !dr_data_urgent_i && ld_data_urgent_i &&
+    |(ld_win & (dr_wr_on | dr_rd_on)));
+
+  c_urgent_drain_over_urgent_load :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    dr_data_urgent_i && ld_data_urgent_i && |((dr_wr_win | dr_rd_win) & ld_on));
 
   // row buffer
   c_rb_load :

@@ -53,10 +53,12 @@ module adl_pipe
     output logic [DataMacroAddrWidth-1:0] ld_data_row_o,
     input  logic                          ld_data_gnt_i,
     input  logic [           RowBits-1:0] ld_data_rdata_i,
+    output logic                          ld_data_urgent_o,
     output logic                          dr_data_rd_req_o,
     output logic [          WayWidth-1:0] dr_data_rd_way_o,
     output logic [DataMacroAddrWidth-1:0] dr_data_rd_row_o,
     output logic                          dr_data_urgent_o,
+    output logic                          dr_data_pressure_o,
     input  logic                          dr_data_rd_gnt_i,
     input  logic [           RowBits-1:0] dr_data_rdata_i,
     output logic                          dr_data_wr_req_o,
@@ -82,11 +84,20 @@ module adl_pipe
     input  logic                                  mshr_done_error_i,
     output logic            [Cfg.MshrEntries-1:0] sb_mshr_wait_o,
 
+    // clean copies
+    input  logic                     dr_clean_busy_i,
+    output logic                     dr_clean_valid_o,
+    output logic [LineAddrWidth-1:0] dr_clean_line_o,
+    output logic [     WayWidth-1:0] dr_clean_way_o,
+    input  logic                     dr_clean_ready_i,
+
     // snoop unit
     output logic                     dr_d1_valid_o,
     output logic [LineAddrWidth-1:0] dr_d1_line_o,
+    output logic                     dr_d1_tx_o,
     output logic                     dr_d2_valid_o,
     output logic [LineAddrWidth-1:0] dr_d2_line_o,
+    output logic                     dr_d2_tx_o,
     output logic                     ld_c1_tx_valid_o,
     output logic [LineAddrWidth-1:0] ld_c1_line_o,
     output logic                     ld_c2_tx_valid_o,
@@ -142,6 +153,7 @@ module adl_pipe
   logic [EntryIdWidth-1:0]                   d1_release_entry;
   logic                                      d1_release_wait;
   logic [     MshrIdW-1:0]                   d1_release_mshr;
+  logic                                      d1_release_rest;
   logic                                      d2_release;
   logic [EntryIdWidth-1:0]                   d2_release_entry;
   logic                                      d2_release_done;
@@ -177,6 +189,7 @@ module adl_pipe
       .ld_data_row_o       (ld_data_row_o),
       .ld_data_gnt_i       (ld_data_gnt_i),
       .ld_data_rdata_i     (ld_data_rdata_i),
+      .ld_data_urgent_o    (ld_data_urgent_o),
       .ld_miss_valid_o     (ld_miss_valid_o),
       .ld_miss_o           (ld_miss_o),
       .ld_miss_room1_i     (ld_miss_room1_i),
@@ -241,6 +254,7 @@ module adl_pipe
       .d1_release_entry_i(d1_release_entry),
       .d1_release_wait_i (d1_release_wait),
       .d1_release_mshr_i (d1_release_mshr),
+      .d1_release_rest_i (d1_release_rest),
       .d2_release_i      (d2_release),
       .d2_release_entry_i(d2_release_entry),
       .d2_release_done_i (d2_release_done),
@@ -270,6 +284,7 @@ module adl_pipe
       .d1_release_entry_o  (d1_release_entry),
       .d1_release_wait_o   (d1_release_wait),
       .d1_release_mshr_o   (d1_release_mshr),
+      .d1_release_rest_o   (d1_release_rest),
       .d2_release_o        (d2_release),
       .d2_release_entry_o  (d2_release_entry),
       .d2_release_done_o   (d2_release_done),
@@ -287,6 +302,7 @@ module adl_pipe
       .dr_data_rd_way_o    (dr_data_rd_way_o),
       .dr_data_rd_row_o    (dr_data_rd_row_o),
       .dr_data_urgent_o    (dr_data_urgent_o),
+      .dr_data_pressure_o  (dr_data_pressure_o),
       .dr_data_rd_gnt_i    (dr_data_rd_gnt_i),
       .dr_data_rdata_i     (dr_data_rdata_i),
       .dr_data_wr_req_o    (dr_data_wr_req_o),
@@ -298,10 +314,17 @@ module adl_pipe
       .dr_miss_o           (dr_miss_o),
       .dr_miss_ready_i     (dr_miss_ready_i),
       .dr_miss_id_i        (dr_miss_id_i),
+      .dr_clean_busy_i     (dr_clean_busy_i),
+      .dr_clean_valid_o    (dr_clean_valid_o),
+      .dr_clean_line_o     (dr_clean_line_o),
+      .dr_clean_way_o      (dr_clean_way_o),
+      .dr_clean_ready_i    (dr_clean_ready_i),
       .dr_d1_valid_o       (dr_d1_valid_o),
       .dr_d1_line_o        (dr_d1_line_o),
+      .dr_d1_tx_o          (dr_d1_tx_o),
       .dr_d2_valid_o       (dr_d2_valid_o),
       .dr_d2_line_o        (dr_d2_line_o),
+      .dr_d2_tx_o          (dr_d2_tx_o),
       .snp_s2_valid_i      (snp_s2_valid_i),
       .snp_s2_set_i        (snp_s2_set_i),
       .snp_s2_way_i        (snp_s2_way_i),
@@ -319,6 +342,10 @@ module adl_pipe
   a_drain_entries_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_busy |-> !sb_empty)
   else $error("drain stage holds a free entry");
+
+  a_abort_empties :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_abort_i |=> sb_empty_o)
+  else $error("store buffer or drain stages not empty after the abort");
 
   a_empty_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({sb_empty_o, tx_busy_o}))

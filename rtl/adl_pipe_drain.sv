@@ -27,6 +27,7 @@ module adl_pipe_drain
     output logic [EntryIdWidth-1:0] d1_release_entry_o,
     output logic                    d1_release_wait_o,
     output logic [     MshrIdW-1:0] d1_release_mshr_o,
+    output logic                    d1_release_rest_o,
     output logic                    d2_release_o,
     output logic [EntryIdWidth-1:0] d2_release_entry_o,
     output logic                    d2_release_done_o,
@@ -50,6 +51,7 @@ module adl_pipe_drain
     output logic [          WayWidth-1:0] dr_data_rd_way_o,
     output logic [DataMacroAddrWidth-1:0] dr_data_rd_row_o,
     output logic                          dr_data_urgent_o,
+    output logic                          dr_data_pressure_o,
     input  logic                          dr_data_rd_gnt_i,
     input  logic [           RowBits-1:0] dr_data_rdata_i,
     output logic                          dr_data_wr_req_o,
@@ -64,11 +66,20 @@ module adl_pipe_drain
     input  logic                          dr_miss_ready_i,
     input  logic            [MshrIdW-1:0] dr_miss_id_i,
 
+    // clean copies
+    input  logic                     dr_clean_busy_i,
+    output logic                     dr_clean_valid_o,
+    output logic [LineAddrWidth-1:0] dr_clean_line_o,
+    output logic [     WayWidth-1:0] dr_clean_way_o,
+    input  logic                     dr_clean_ready_i,
+
     // snoop unit
     output logic                     dr_d1_valid_o,
     output logic [LineAddrWidth-1:0] dr_d1_line_o,
+    output logic                     dr_d1_tx_o,
     output logic                     dr_d2_valid_o,
     output logic [LineAddrWidth-1:0] dr_d2_line_o,
+    output logic                     dr_d2_tx_o,
     input  logic                     snp_s2_valid_i,
     input  logic [     SetWidth-1:0] snp_s2_set_i,
     input  logic [     WayWidth-1:0] snp_s2_way_i,
@@ -129,9 +140,14 @@ module adl_pipe_drain
   logic [WayWidth-1:0] d1_way;
   logic [NumWays-1:0] d1_set_owned;
   logic [NumWays-1:0] d1_set_shared;
+  logic [NumWays-1:0] d1_set_dirty;
   logic [NumWays-1:0] d1_kill_hot;
+  logic d1_tx;
   logic d1_owned;
+  logic d1_dirty;
   logic d1_kill;
+  logic d1_busy;
+  logic d1_clean;
   logic d1_full;
   logic d1_go;
   logic d1_needs_miss;
@@ -149,6 +165,7 @@ module adl_pipe_drain
     for (int w = 0; w < NumWays; w++) begin
       d1_set_owned[w] = line_state_i[d1_set][w].mesi inside {MesiE, MesiM};
       d1_set_shared[w] = line_state_i[d1_set][w].mesi == MesiS;
+      d1_set_dirty[w] = line_state_i[d1_set][w].mesi == MesiM && !line_state_i[d1_set][w].w;
       d1_kill_hot[w] =
           (snp_s2_valid_i && snp_s2_set_i == d1_set && snp_s2_way_i == WayWidth'(w)) ||
           (victim_inval_valid_i && victim_inval_set_i == d1_set &&
@@ -156,14 +173,22 @@ module adl_pipe_drain
     end
   end
 
+  assign d1_tx = entry_tx_i[d1_entry_q];
   assign d1_owned = |(d1_way_hot & d1_set_owned);
+  assign d1_dirty = |(d1_way_hot & d1_set_dirty);
   assign d1_kill = tx_abort_i || (|(d1_way_hot & d1_kill_hot));
+  assign d1_busy = dr_clean_busy_i;
   assign d1_full = &entry_mask_i[d1_entry_q];
 
+  // A transactional store never writes a dirty line whose W is clear. It asks
+  // for a clean copy and comes back after the WB_ACK has made the line E, so the
+  // home node keeps the value from before the transaction.
+  assign d1_clean = d1_valid_q && d1_tx && d1_owned && d1_dirty && !d1_kill && !d1_busy;
+
   // a retried d1 only rereads the state flops of its way, so anything but E or M cancels it
-  assign d1_needs_miss = d1_valid_q && d1_first_q && !d1_owned && !d1_kill;
-  assign d1_cancel = d1_valid_q && (d1_kill || (!d1_first_q && !d1_owned));
-  assign d1_go = d1_valid_q && d1_owned && !d1_kill;
+  assign d1_needs_miss = d1_valid_q && d1_first_q && !d1_owned && !d1_kill && !d1_busy;
+  assign d1_cancel = d1_valid_q && (d1_kill || d1_busy || d1_clean || (!d1_first_q && !d1_owned));
+  assign d1_go = d1_valid_q && d1_owned && !d1_kill && !d1_busy && !(d1_tx && d1_dirty);
 
   assign dr_data_rd_req_o = d1_go & ~d1_full & d2_free;
   assign dr_data_rd_way_o = d1_way;
@@ -175,21 +200,30 @@ module adl_pipe_drain
   assign dr_miss_o.line = d1_row[RowAddrWidth-1:RowSelWidth];
   assign dr_miss_o.upgrade = |(d1_way_hot & d1_set_shared);
   assign dr_miss_o.way = d1_way;
-  assign dr_miss_o.tx = entry_tx_i[d1_entry_q];
+  assign dr_miss_o.tx = d1_tx;
 
+  assign dr_clean_valid_o = d1_clean;
+  assign dr_clean_line_o = d1_row[RowAddrWidth-1:RowSelWidth];
+  assign dr_clean_way_o = d1_way;
+
+  // an entry turned away for a clean copy rests before its next pass
   assign d1_release_o = d1_cancel | d1_needs_miss;
   assign d1_release_entry_o = d1_entry_q;
   assign d1_release_wait_o = d1_needs_miss & dr_miss_ready_i;
   assign d1_release_mshr_o = dr_miss_id_i;
+  assign d1_release_rest_o = d1_valid_q && !d1_kill && (d1_busy || d1_clean);
   assign d1_free = ~d1_valid_q | d1_to_d2 | d1_release_o;
 
   assign dr_d1_valid_o = d1_valid_q;
   assign dr_d1_line_o = d1_row[RowAddrWidth-1:RowSelWidth];
+  assign dr_d1_tx_o = d1_valid_q & d1_tx;
 
   // d2: recheck, merge and write
   logic [RowAddrWidth-1:0] d2_row;
   logic [SetWidth-1:0] d2_set;
   adl_mesi_e d2_mesi;
+  logic d2_w;
+  logic d2_tx;
   logic d2_kill;
   logic d2_written;
   row_bytes_t d2_entry_bytes;
@@ -199,7 +233,10 @@ module adl_pipe_drain
   assign d2_row = entry_row_i[d2_entry_q];
   assign d2_set = d2_row[RowSelWidth+:SetWidth];
   assign d2_mesi = line_state_i[d2_set][d2_way_q].mesi;
-  assign d2_kill = tx_abort_i || !(d2_mesi == MesiE || d2_mesi == MesiM) ||
+  assign d2_w = line_state_i[d2_set][d2_way_q].w;
+  assign d2_tx = entry_tx_i[d2_entry_q];
+  assign d2_kill = tx_abort_i || !(d2_mesi inside {MesiE, MesiM}) ||
+      (d2_tx && d2_mesi == MesiM && !d2_w) ||
       (snp_s2_valid_i && snp_s2_set_i == d2_set && snp_s2_way_i == d2_way_q) ||
       (victim_inval_valid_i && victim_inval_set_i == d2_set && victim_inval_way_i == d2_way_q);
 
@@ -222,7 +259,7 @@ module adl_pipe_drain
   assign dr_write_valid_o = d2_written;
   assign dr_write_set_o = d2_set;
   assign dr_write_way_o = d2_way_q;
-  assign dr_write_tx_o = entry_tx_i[d2_entry_q];
+  assign dr_write_tx_o = d2_tx;
 
   assign d2_release_o = d2_valid_q & (d2_written | d2_kill);
   assign d2_release_entry_o = d2_entry_q;
@@ -231,10 +268,12 @@ module adl_pipe_drain
 
   assign dr_d2_valid_o = d2_written;
   assign dr_d2_line_o = d2_row[RowAddrWidth-1:RowSelWidth];
+  assign dr_d2_tx_o = d2_written & d2_tx;
 
   // urgency from flops only, because adl_data uses it in the same cycle as the requests
-  assign dr_data_urgent_o = d1_lost_q == LostLimit || d2_lost_q == LostLimit ||
-      (occupied_high_i && (d1_valid_q || d2_valid_q));
+  assign dr_data_urgent_o = (d1_valid_q && d1_lost_q == LostLimit) ||
+      (d2_valid_q && d2_lost_q == LostLimit);
+  assign dr_data_pressure_o = occupied_high_i && (d1_valid_q || d2_valid_q);
 
   assign busy_o = d0_valid_q | d1_valid_q | d2_valid_q;
 
@@ -362,12 +401,57 @@ module adl_pipe_drain
   a_no_write_on_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    tx_abort_i |-> !dr_data_wr_req_o && !dr_data_rd_req_o && !dr_tag_req_o &&
-                   !dr_miss_valid_o)
+                   !dr_miss_valid_o && !dr_clean_valid_o)
   else $error("drain request in the abort cycle");
 
+  a_abort_empties_stages :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tx_abort_i |=> !d0_valid_q && !d1_valid_q && !d2_valid_q)
+  else $error("drain left in d0 to d2 after the abort");
+
   a_urgent_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(dr_data_urgent_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {dr_data_urgent_o, dr_data_pressure_o}
+  ))
   else $error("urgent unknown");
+
+  // clean copies
+  a_clean_dirty_tx :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dr_clean_valid_o |-> d1_tx && d1_valid_q &&
+                   line_state_i[d1_set][dr_clean_way_o].mesi == MesiM &&
+                   !line_state_i[d1_set][dr_clean_way_o].w)
+  else $error("clean copy asked for a line that is not M with W clear");
+
+  a_clean_cancels :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dr_clean_valid_o |-> d1_release_o && !d1_to_d2 && !dr_miss_valid_o)
+  else $error("drain went on after asking for a clean copy");
+
+  a_busy_cancels :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   d1_valid_q && dr_clean_busy_i |->
+                   d1_release_o && !d1_to_d2 && !dr_miss_valid_o && !dr_clean_valid_o)
+  else $error("drain went on while its line has a write-back entry");
+
+  a_tx_write_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dr_write_valid_o && dr_write_tx_o |->
+                   line_state_i[dr_write_set_o][dr_write_way_o].mesi == MesiE ||
+                   line_state_i[dr_write_set_o][dr_write_way_o].w)
+  else $error("transactional drain wrote a dirty line with W clear");
+
+  a_plain_write_no_w :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dr_write_valid_o && !dr_write_tx_o |->
+                   !line_state_i[dr_write_set_o][dr_write_way_o].w)
+  else $error("plain drain wrote a line of the write set");
+
+  a_clean_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {dr_clean_valid_o, dr_d1_tx_o, dr_d2_tx_o}
+  ))
+  else $error("clean request or drain mark unknown");
 
   // urgent drains
   c_drain_urgent_lost :
@@ -377,8 +461,41 @@ module adl_pipe_drain
 
   c_drain_urgent_occupancy :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    occupied_high_i && (dr_data_rd_req_o || dr_data_wr_req_o) &&
-    d1_lost_q != LostLimit && d2_lost_q != LostLimit);
+    dr_data_pressure_o && !dr_data_urgent_o && (dr_data_rd_req_o || dr_data_wr_req_o));
+
+  // abort with a drain in each stage
+  c_abort_drain_d0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tx_abort_i && d0_valid_q);
+
+  c_abort_drain_d1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tx_abort_i && d1_valid_q);
+
+  c_abort_drain_d2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tx_abort_i && d2_valid_q);
+
+  // transactional drains and clean copies
+  c_drain_clean_taken :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) dr_clean_valid_o && dr_clean_ready_i);
+
+  c_drain_clean_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) dr_clean_valid_o && !dr_clean_ready_i);
+
+  c_drain_busy_tx :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) d1_valid_q && dr_clean_busy_i && d1_tx);
+
+  c_drain_busy_plain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) d1_valid_q && dr_clean_busy_i && !d1_tx);
+
+  c_drain_tx_write_exclusive :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    dr_write_valid_o && dr_write_tx_o && line_state_i[d2_set][d2_way_q].mesi == MesiE);
+
+  c_drain_tx_write_modified :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    dr_write_valid_o && dr_write_tx_o && line_state_i[d2_set][d2_way_q].mesi == MesiM);
+
+  c_drain_tx_miss :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) dr_miss_valid_o && dr_miss_o.tx);
 
   // snoop in s2 on the drained line
   c_snoop_s2_drain_d1 :

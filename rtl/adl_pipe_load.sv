@@ -38,6 +38,7 @@ module adl_pipe_load
     output logic [DataMacroAddrWidth-1:0] ld_data_row_o,
     input  logic                          ld_data_gnt_i,
     input  logic [           RowBits-1:0] ld_data_rdata_i,
+    output logic                          ld_data_urgent_o,
 
     // miss unit
     output logic           ld_miss_valid_o,
@@ -79,6 +80,9 @@ module adl_pipe_load
     output logic [     Entries-1:0] drain_block_o
 );
 
+  localparam int unsigned LostWidth = 2;
+  localparam logic [LostWidth-1:0] LostLimit = LostWidth'(2);
+
   typedef logic [DwBytes-1:0][7:0] dw_bytes_t;
 
   function automatic logic [WayWidth-1:0] way_index(input logic [NumWays-1:0] onehot);
@@ -106,6 +110,7 @@ module adl_pipe_load
   logic c1_first_q;
   logic c1_fresh_q;
   logic c1_tx_q;
+  logic [LostWidth-1:0] c1_lost_q;
   load_req_t c1_req_q;
   logic [NumWays-1:0] c1_way_q;
   logic [DwBytes-1:0] c1_mask_q;
@@ -201,6 +206,9 @@ module adl_pipe_load
   assign c1_miss = c1_valid_q & ~c1_hit & ~c1_cover;
   assign c1_free = ~c1_valid_q | c1_to_c2 | c1_miss;
 
+  // from flops, because adl_data uses it in the same cycle as the request
+  assign ld_data_urgent_o = c1_valid_q && c1_lost_q == LostLimit;
+
   assign ld_tag_line_o = dw_line(c1_addr);
 
   assign ld_touch_valid_o = c1_to_c2 & c1_hit;
@@ -277,6 +285,7 @@ module adl_pipe_load
       c1_first_q <= 1'b0;
       c1_fresh_q <= 1'b0;
       c1_tx_q <= 1'b0;
+      c1_lost_q <= '0;
       c1_req_q <= '0;
       c1_way_q <= '0;
       c1_mask_q <= '0;
@@ -317,6 +326,7 @@ module adl_pipe_load
         c1_first_q <= 1'b1;
         c1_fresh_q <= ~hold_valid_q;
         c1_tx_q <= c0_tx;
+        c1_lost_q <= '0;
         c1_req_q <= c0_req;
         c1_mask_q <= hold_mask;
         c1_young_q <= hold_valid_q ? hold_young : '0;
@@ -329,7 +339,10 @@ module adl_pipe_load
         c1_fresh_q <= 1'b0;
         c1_tx_q <= c1_tx;
         c1_way_q <= c1_way_hot;
-        c1_mask_q <= c1_mask;
+        if (ld_data_req_o && !ld_data_gnt_i && c1_lost_q != LostLimit) begin
+          c1_lost_q <= c1_lost_q + LostWidth'(1);
+        end
+        c1_mask_q  <= c1_mask;
         c1_young_q <= c1_young;
       end
 
@@ -450,6 +463,31 @@ module adl_pipe_load
   ))
   else $error("accepted load has unknown fields");
 
+  a_urgent_after_losses :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_data_urgent_o |-> !c1_first_q && (
+      $past(
+      ld_data_req_o && !ld_data_gnt_i
+  ) || $past(
+      ld_data_urgent_o
+  )))
+  else $error("load urgent without two lost cycles");
+
+  a_touch_tx_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ld_touch_valid_o && ld_touch_tx_o |-> !tx_aborted_i && !tx_abort_i)
+  else $error("load sets R while the transaction is aborted");
+
+  a_miss_tx_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ld_miss_valid_o && ld_miss_o.tx |-> !tx_aborted_i && !tx_abort_i)
+  else $error("load miss marked transactional while the transaction is aborted");
+
+  a_abort_clears_marks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tx_abort_i |=> !(hold_valid_q && hold_tx_q) && !(c1_valid_q && c1_tx_q) &&
+                   !(c2_valid_q && c2_tx_q))
+  else $error("load keeps its transactional mark after the abort");
+
   // line taken from a load in c1
   c_load_c1_snoop_inval :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -477,6 +515,32 @@ module adl_pipe_load
     (c1_valid_q && c1_first_q && ld_data_req_o && !ld_data_gnt_i) ##1
     (c1_valid_q && !c1_first_q && ld_data_req_o && !ld_data_gnt_i) ##1
     (c1_valid_q && !c1_first_q && ld_data_req_o && !ld_data_gnt_i));
+
+  c_load_urgent_granted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ld_data_urgent_o && ld_data_req_o && ld_data_gnt_i);
+
+  c_load_urgent_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ld_data_urgent_o && ld_data_req_o && !ld_data_gnt_i);
+
+  // transactional loads
+  c_load_tx_hit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ld_touch_valid_o && ld_touch_tx_o);
+
+  c_load_tx_miss :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ld_miss_valid_o && ld_miss_o.tx);
+
+  c_load_aborted_hit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ld_touch_valid_o && tx_aborted_i);
+
+  c_load_tx_abort_c1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) c1_valid_q && c1_tx_q && tx_abort_i);
+
+  c_load_tx_c1_snoop_inval :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    c1_valid_q && c1_tx_q && snp_s2_inval_i && snp_s2_set_i == c1_set &&
+    c1_way_hot[snp_s2_way_i]);
 
   // response slot
   c_fill_rsp_wait_slot :

@@ -51,6 +51,7 @@ module adl_pipe_sbuf
     input logic [EntryIdWidth-1:0] d1_release_entry_i,
     input logic                    d1_release_wait_i,
     input logic [     MshrIdW-1:0] d1_release_mshr_i,
+    input logic                    d1_release_rest_i,
     input logic                    d2_release_i,
     input logic [EntryIdWidth-1:0] d2_release_entry_i,
     input logic                    d2_release_done_i,
@@ -70,6 +71,7 @@ module adl_pipe_sbuf
   localparam int unsigned AgeWidth = 3;
   localparam int unsigned CountWidth = EntryIdWidth + 1;
   localparam logic [AgeWidth-1:0] AgeLimit = '1;
+  localparam logic [AgeWidth-1:0] RestCycles = '1;
   localparam int unsigned CloseOccupancy = 4;
   localparam int unsigned UrgentOccupancy = 6;
 
@@ -89,6 +91,7 @@ module adl_pipe_sbuf
   row_bytes_t [Entries-1:0] data_q;
   logic [Entries-1:0] tx_q;
   logic [Entries-1:0][AgeWidth-1:0] age_q;
+  logic [Entries-1:0][AgeWidth-1:0] rest_q;
   logic [Entries-1:0][MshrIdW-1:0] mshr_q;
   logic [Entries-1:0] bound_q;
   logic [Entries-1:0][Entries-1:0] wait_for_q;
@@ -153,7 +156,8 @@ module adl_pipe_sbuf
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      eligible[i] = state_q[i] == EntryClosed && !(|wait_for_q[i]) && !drain_block_i[i];
+      eligible[i] = state_q[i] == EntryClosed && rest_q[i] == '0 && !(|wait_for_q[i]) &&
+          !drain_block_i[i];
     end
     for (int i = 0; i < Entries; i++) begin
       oldest[i] = eligible[i];
@@ -244,6 +248,7 @@ module adl_pipe_sbuf
       mask_q <= '0;
       tx_q <= '0;
       age_q <= '0;
+      rest_q <= '0;
       mshr_q <= '0;
       bound_q <= '0;
       wait_for_q <= '0;
@@ -267,6 +272,13 @@ module adl_pipe_sbuf
             age_q[i] <= age_q[i] + AgeWidth'(1);
           end
           wait_for_q[i] <= wait_for_q[i] & ~free_now;
+        end
+        if (d1_release_sel[i] && d1_release_rest_i) begin
+          rest_q[i] <= RestCycles;
+        end else if (alloc_sel[i]) begin
+          rest_q[i] <= '0;
+        end else if (rest_q[i] != '0) begin
+          rest_q[i] <= rest_q[i] - AgeWidth'(1);
         end
         if (d1_release_sel[i] && d1_release_wait_i) begin
           mshr_q[i] <= d1_release_mshr_i;
@@ -468,6 +480,24 @@ module adl_pipe_sbuf
   assert property (@(posedge clk_i) disable iff (!rst_ni) (waiting & ~bound_q) == '0)
   else $error("entry waits for an mshr it is not bound to");
 
+  a_pick_rested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_o |-> rest_q[pick_entry_o] == '0)
+  else $error("drain picked an entry that is resting");
+
+  a_abort_empties :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_abort_i |=> empty_o)
+  else $error("entries left after the abort");
+
+  // the abort frees every entry, which is right only because BEGIN waits for an empty buffer
+  a_abort_frees_tx_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_abort_i |-> (valid & ~tx_q) == '0)
+  else $error("abort frees a plain store");
+
+  a_aborted_store_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tx_aborted_i || tx_abort_i |-> !write_valid_o)
+  else $error("store written while the transaction is aborted");
+
   a_ready_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(st_req_ready_o))
   else $error("store ready unknown");
@@ -484,6 +514,20 @@ module adl_pipe_sbuf
 
   c_sb_six_occupied :
   cover property (@(posedge clk_i) disable iff (!rst_ni) occupied_high_o);
+
+  // transactions
+  c_sb_tx_store :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) st_write && tx_active_i);
+
+  c_sb_store_dropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) st_accept && tx_aborted_i);
+
+  c_sb_abort_with_entries :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tx_abort_i && !empty_o);
+
+  // entry 0 is the usual first allocation
+  c_sb_rest_picked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rest_q[0] == AgeWidth'(1) ##1 pick_sel[0]);
 
   // A store never merges into a draining entry. Its row is seen only when d1 or
   // d2 releases the entry, so the refusal is covered in those cycles.

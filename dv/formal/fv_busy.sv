@@ -33,6 +33,8 @@ module fv_busy
     input logic victim_inval_valid_i,
     input logic [SetWidth-1:0] victim_inval_set_i,
     input logic [WayWidth-1:0] victim_inval_way_i,
+    input logic dr_clean_busy_i,
+    input logic dr_clean_ready_i,
     input logic tx_active_i,
     input logic tx_aborted_i,
     input logic tx_abort_i,
@@ -63,6 +65,13 @@ module fv_busy
   logic [          WayWidth-1:0] dr_data_rd_way_o;
   logic [DataMacroAddrWidth-1:0] dr_data_rd_row_o;
   logic dr_data_urgent_o;
+  logic dr_data_pressure_o;
+  logic ld_data_urgent_o;
+  logic dr_clean_valid_o;
+  logic [LineAddrWidth-1:0] dr_clean_line_o;
+  logic [     WayWidth-1:0] dr_clean_way_o;
+  logic dr_d1_tx_o;
+  logic dr_d2_tx_o;
   logic dr_data_wr_req_o;
   logic [          WayWidth-1:0] dr_data_wr_way_o;
   logic [DataMacroAddrWidth-1:0] dr_data_wr_row_o;

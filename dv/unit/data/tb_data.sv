@@ -37,6 +37,8 @@ module tb_data;
     row_addr_t dr_wr_row;
     row_data_t dr_wdata;
     bit        urgent;
+    bit        pressure;
+    bit        ld_urgent;
   } stim_t;
 
   typedef struct {
@@ -62,10 +64,12 @@ module tb_data;
   row_addr_t               ld_data_row;
   logic                    ld_data_gnt;
   row_data_t               ld_data_rdata;
+  logic                    ld_data_urgent;
   logic                    dr_data_rd_req;
   way_t                    dr_data_rd_way;
   row_addr_t               dr_data_rd_row;
   logic                    dr_data_urgent;
+  logic                    dr_data_pressure;
   logic                    dr_data_rd_gnt;
   row_data_t               dr_data_rdata;
   logic                    dr_data_wr_req;
@@ -89,36 +93,38 @@ module tb_data;
   adl_data #(
       .Cfg(AdlBaseCfg)
   ) u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .ld_data_req_i    (ld_data_req),
-      .ld_data_way_i    (ld_data_way),
-      .ld_data_row_i    (ld_data_row),
-      .ld_data_gnt_o    (ld_data_gnt),
-      .ld_data_rdata_o  (ld_data_rdata),
-      .dr_data_rd_req_i (dr_data_rd_req),
-      .dr_data_rd_way_i (dr_data_rd_way),
-      .dr_data_rd_row_i (dr_data_rd_row),
-      .dr_data_urgent_i (dr_data_urgent),
-      .dr_data_rd_gnt_o (dr_data_rd_gnt),
-      .dr_data_rdata_o  (dr_data_rdata),
-      .dr_data_wr_req_i (dr_data_wr_req),
-      .dr_data_wr_way_i (dr_data_wr_way),
-      .dr_data_wr_row_i (dr_data_wr_row),
-      .dr_data_wdata_i  (dr_data_wdata),
-      .dr_data_wr_gnt_o (dr_data_wr_gnt),
-      .fill_data_req_i  (fill_data_req),
-      .fill_data_we_i   (fill_data_we),
-      .fill_data_way_i  (fill_data_way),
-      .fill_data_row_i  (fill_data_row),
-      .fill_data_wdata_i(fill_data_wdata),
-      .fill_data_gnt_o  (fill_data_gnt),
-      .fill_data_rdata_o(fill_data_rdata),
-      .snp_data_req_i   (snp_data_req),
-      .snp_data_way_i   (snp_data_way),
-      .snp_data_row_i   (snp_data_row),
-      .snp_data_rdata_o (snp_data_rdata),
-      .data_enables_o   (data_enables)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .ld_data_req_i     (ld_data_req),
+      .ld_data_way_i     (ld_data_way),
+      .ld_data_row_i     (ld_data_row),
+      .ld_data_gnt_o     (ld_data_gnt),
+      .ld_data_rdata_o   (ld_data_rdata),
+      .ld_data_urgent_i  (ld_data_urgent),
+      .dr_data_rd_req_i  (dr_data_rd_req),
+      .dr_data_rd_way_i  (dr_data_rd_way),
+      .dr_data_rd_row_i  (dr_data_rd_row),
+      .dr_data_urgent_i  (dr_data_urgent),
+      .dr_data_pressure_i(dr_data_pressure),
+      .dr_data_rd_gnt_o  (dr_data_rd_gnt),
+      .dr_data_rdata_o   (dr_data_rdata),
+      .dr_data_wr_req_i  (dr_data_wr_req),
+      .dr_data_wr_way_i  (dr_data_wr_way),
+      .dr_data_wr_row_i  (dr_data_wr_row),
+      .dr_data_wdata_i   (dr_data_wdata),
+      .dr_data_wr_gnt_o  (dr_data_wr_gnt),
+      .fill_data_req_i   (fill_data_req),
+      .fill_data_we_i    (fill_data_we),
+      .fill_data_way_i   (fill_data_way),
+      .fill_data_row_i   (fill_data_row),
+      .fill_data_wdata_i (fill_data_wdata),
+      .fill_data_gnt_o   (fill_data_gnt),
+      .fill_data_rdata_o (fill_data_rdata),
+      .snp_data_req_i    (snp_data_req),
+      .snp_data_way_i    (snp_data_way),
+      .snp_data_row_i    (snp_data_row),
+      .snp_data_rdata_o  (snp_data_rdata),
+      .data_enables_o    (data_enables)
   );
 
   initial clk = 1'b0;
@@ -146,6 +152,8 @@ module tb_data;
   int unsigned rb_hits_with_write;
   int unsigned ld_lost;
   int unsigned urgent_wins;
+  int unsigned pressure_wins;
+  int unsigned urgent_load_wins;
   int unsigned drain_write_over_read;
   int unsigned rb_fill_clears;
 
@@ -184,6 +192,8 @@ module tb_data;
     dr_data_wr_row = s.dr_wr_row;
     dr_data_wdata = s.dr_wdata;
     dr_data_urgent = s.urgent;
+    dr_data_pressure = s.pressure;
+    ld_data_urgent = s.ld_urgent;
   endtask
 
   // owner of each macro from a priority list per way, and the grants that follow
@@ -202,7 +212,8 @@ module tb_data;
       dr_rd_macro = s.dr_rd && !dr_rb && s.dr_rd_way == way_t'(way);
       if (s.snp && s.snp_way == way_t'(way)) order.push_back(ClientSnoop);
       if (s.fill && s.fill_way == way_t'(way)) order.push_back(ClientFill);
-      if (s.urgent) begin
+      // occupancy puts the drain first only until the load has lost twice
+      if (s.urgent || (s.pressure && !s.ld_urgent)) begin
         if (dr_wr_macro) order.push_back(ClientDrainWrite);
         if (dr_rd_macro) order.push_back(ClientDrainRead);
         if (ld_macro) order.push_back(ClientLoad);
@@ -280,6 +291,15 @@ module tb_data;
     if (s.ld && !expected.ld_gnt) ld_lost++;
     if (s.urgent && s.ld && owner[s.ld_way] inside {ClientDrainWrite, ClientDrainRead}) begin
       urgent_wins++;
+    end
+    if (!s.urgent && s.pressure && s.ld && owner[s.ld_way] inside {ClientDrainWrite, ClientDrainRead})
+    begin
+      pressure_wins++;
+    end
+    if (!s.urgent && s.pressure && s.ld_urgent && owner[s.ld_way] == ClientLoad &&
+        ((s.dr_wr && s.dr_wr_way == s.ld_way) || (s.dr_rd && !dr_rb && s.dr_rd_way == s.ld_way)))
+    begin
+      urgent_load_wins++;
     end
     if (s.dr_wr && s.dr_rd && !dr_rb && s.dr_wr_way == s.dr_rd_way &&
         owner[s.dr_wr_way] == ClientDrainWrite) begin
@@ -426,6 +446,24 @@ module tb_data;
     expect_bit("load grant under urgent drain", r.ld_gnt, 1'b0);
     expect_bit("urgent drain write grant", r.dr_wr_gnt, 1'b1);
 
+    // occupancy alone wins over a load until the load is urgent
+    s.urgent   = 1'b0;
+    s.pressure = 1'b1;
+    s.ld_row   = 3;
+    step(s, r);
+    expect_bit("load grant under pressure", r.ld_gnt, 1'b0);
+    expect_bit("drain write grant under pressure", r.dr_wr_gnt, 1'b1);
+    s.ld_urgent = 1'b1;
+    s.ld_row = 5;
+    step(s, r);
+    expect_bit("urgent load grant over pressure", r.ld_gnt, 1'b1);
+    expect_bit("drain write grant under an urgent load", r.dr_wr_gnt, 1'b0);
+    s.urgent = 1'b1;
+    s.ld_row = 6;
+    step(s, r);
+    expect_bit("urgent load grant under an urgent drain", r.ld_gnt, 1'b0);
+    expect_bit("urgent drain write grant over an urgent load", r.dr_wr_gnt, 1'b1);
+
     // drain write ahead of drain read on one way, both on two ways
     s = idle_stim();
     s.dr_wr = 1'b1;
@@ -507,6 +545,116 @@ module tb_data;
     step_quiet(idle_stim());
   endtask
 
+  // A load stream and a store stream share way 3 while six or more entries are
+  // occupied. The drain side follows the drain pipe: the D1 read is asked only
+  // when D2 is empty or written in the same cycle, and a stage is urgent after
+  // two lost cycles. Every load must be granted by its third request.
+  task automatic load_under_pressure(input int unsigned cycles);
+    localparam way_t Way = 3;
+    bit          ld_valid;
+    int unsigned ld_lost;
+    row_addr_t   ld_row;
+    bit          d1_valid;
+    int unsigned d1_lost;
+    row_addr_t   d1_row;
+    bit          d2_valid;
+    int unsigned d2_lost;
+    row_addr_t   d2_row;
+    int unsigned next_ld_row;
+    int unsigned next_dr_row;
+    int unsigned loads;
+    int unsigned writes;
+    int unsigned worst;
+    int unsigned lost_to_drain;
+
+    ld_valid = 1'b1;
+    ld_lost = 0;
+    ld_row = row_addr_t'(128);
+    next_ld_row = 129;
+    d1_valid = 1'b1;
+    d1_lost = 0;
+    d1_row = row_addr_t'(0);
+    d2_valid = 1'b1;
+    d2_lost = 0;
+    d2_row = row_addr_t'(100);
+    next_dr_row = 1;
+    loads = 0;
+    writes = 0;
+    worst = 0;
+    lost_to_drain = 0;
+
+    for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
+      bit ld_gnt_seen;
+      bit wr_gnt_seen;
+      bit rd_req;
+      bit rd_gnt_seen;
+
+      drive(idle_stim());
+      dr_data_pressure = 1'b1;
+      dr_data_urgent = (d1_valid && d1_lost >= 2) || (d2_valid && d2_lost >= 2);
+      ld_data_urgent = ld_valid && ld_lost >= 2;
+      ld_data_req = ld_valid;
+      ld_data_way = Way;
+      ld_data_row = ld_row;
+      dr_data_wr_req = d2_valid;
+      dr_data_wr_way = Way;
+      dr_data_wr_row = d2_row;
+      dr_data_wdata = random_row_data();
+      #1ns;
+      wr_gnt_seen = d2_valid && dr_data_wr_gnt;
+      rd_req = d1_valid && (!d2_valid || wr_gnt_seen);
+      dr_data_rd_req = rd_req;
+      dr_data_rd_way = Way;
+      dr_data_rd_row = d1_row;
+      #1ns;
+      ld_gnt_seen = ld_valid && ld_data_gnt;
+      rd_gnt_seen = rd_req && dr_data_rd_gnt;
+      if (ld_valid && !ld_gnt_seen && (wr_gnt_seen || rd_gnt_seen)) lost_to_drain++;
+      @(posedge clk);
+      #1ns;
+
+      if (ld_valid) begin
+        if (ld_gnt_seen) begin
+          loads++;
+          if (ld_lost + 1 > worst) worst = ld_lost + 1;
+          ld_lost = 0;
+          ld_row = row_addr_t'(next_ld_row);
+          next_ld_row = next_ld_row == 255 ? 129 : next_ld_row + 1;
+        end else begin
+          ld_lost++;
+          if (ld_lost > 2) begin
+            fail($sformatf(
+                 "load of row %0d refused %0d times in a row under pressure", ld_row, ld_lost));
+          end
+        end
+      end
+
+      if (wr_gnt_seen) begin
+        writes++;
+        d2_valid = 1'b0;
+      end else if (d2_valid) begin
+        d2_lost++;
+      end
+      if (rd_gnt_seen) begin
+        d2_valid = 1'b1;
+        d2_lost = 0;
+        d2_row = d1_row;
+        d1_row = row_addr_t'(next_dr_row);
+        d1_lost = 0;
+        next_dr_row = next_dr_row == 127 ? 0 : next_dr_row + 1;
+      end else if (rd_req) begin
+        d1_lost++;
+      end
+    end
+
+    $display("tb_data: load under pressure, %0d loads and %0d drain writes in %0d cycles", loads,
+             writes, cycles);
+    $display("tb_data: at most %0d requests per load, %0d refusals by a drain", worst,
+             lost_to_drain);
+    if (loads < cycles / 4 || writes < cycles / 4) fail("load or drain stream did not progress");
+    if (lost_to_drain == 0 || worst < 3) fail("the drains never made a load wait for urgency");
+  endtask
+
   // random traffic, dense (few rows and ways) or sparse
   function automatic way_t pick_way(input bit dense);
     return dense ? way_t'($urandom_range(3)) : way_t'($urandom_range(NumWays - 1));
@@ -549,7 +697,9 @@ module tb_data;
       s.dr_wr_row = rb_row;
     end
     s.dr_wdata = random_row_data();
-    s.urgent   = $urandom_range(99) < 20;
+    s.urgent = $urandom_range(99) < 20;
+    s.pressure = $urandom_range(99) < 25;
+    s.ld_urgent = $urandom_range(99) < 25;
     return s;
   endfunction
 
@@ -576,6 +726,8 @@ module tb_data;
     #1ns;
 
     directed();
+    load_under_pressure(2000);
+    reset_dut(2);
 
     for (int unsigned cycle = 0; cycle < RandomCycles; cycle++) begin
       if (cycle == RandomCycles / 2) begin
@@ -593,9 +745,11 @@ module tb_data;
              rb_hits_with_write, rb_fill_clears, ld_lost);
     $display("tb_data: urgent drain over load %0d, drain write over read %0d", urgent_wins,
              drain_write_over_read);
+    $display("tb_data: pressure drain over load %0d, urgent load over pressure drain %0d",
+             pressure_wins, urgent_load_wins);
     if (ld_rb_hits == 0 || dr_rb_hits == 0 || ld_rb_hits_on_busy_way == 0 ||
         rb_hits_with_write == 0 || rb_fill_clears == 0 || urgent_wins == 0 ||
-        drain_write_over_read == 0) begin
+        drain_write_over_read == 0 || pressure_wins == 0 || urgent_load_wins == 0) begin
       fail("a scenario was never reached");
     end
     $display("TEST PASSED: tb_data");

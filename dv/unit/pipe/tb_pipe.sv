@@ -8,6 +8,10 @@ module tb_pipe;
   localparam int unsigned PendSlots = LoadWaitSlots + MshrCount;
   localparam int unsigned LoadIds = 2 ** LoadIdWidth;
   localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned CleanSlots = 4;
+  // a load hit that nothing but drains contends with is answered within five
+  // cycles of its first C1 cycle (Microarchitecture, section Load pipeline)
+  localparam int unsigned LoadBound = 5;
 
   typedef logic [LineAddrWidth-1:0] line_t;
   typedef logic [DwAddrWidth-1:0] dw_addr_t;
@@ -46,6 +50,15 @@ module tb_pipe;
     logic [MshrIdW-1:0] id;
     bit                 error;
   } done_t;
+
+  typedef struct {
+    bit    valid;
+    line_t line;
+    int    way;
+    bit    sent;
+    int    send_timer;
+    int    ack_timer;
+  } clean_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -86,10 +99,12 @@ module tb_pipe;
   logic            [DataMacroAddrWidth-1:0]              ld_data_row;
   logic                                                  ld_data_gnt;
   row_t                                                  ld_data_rdata;
+  logic                                                  ld_data_urgent;
   logic                                                  dr_data_rd_req;
   logic            [          WayWidth-1:0]              dr_data_rd_way;
   logic            [DataMacroAddrWidth-1:0]              dr_data_rd_row;
   logic                                                  dr_data_urgent;
+  logic                                                  dr_data_pressure;
   logic                                                  dr_data_rd_gnt;
   row_t                                                  dr_data_rdata;
   logic                                                  dr_data_wr_req;
@@ -112,10 +127,17 @@ module tb_pipe;
   logic            [           MshrIdW-1:0]              mshr_done_id;
   logic                                                  mshr_done_error;
   logic            [         MshrCount-1:0]              sb_mshr_wait;
+  logic                                                  dr_clean_busy;
+  logic                                                  dr_clean_valid;
+  line_t                                                 dr_clean_line;
+  logic            [          WayWidth-1:0]              dr_clean_way;
+  logic                                                  dr_clean_ready;
   logic                                                  dr_d1_valid;
   line_t                                                 dr_d1_line;
+  logic                                                  dr_d1_tx;
   logic                                                  dr_d2_valid;
   line_t                                                 dr_d2_line;
+  logic                                                  dr_d2_tx;
   logic                                                  ld_c1_tx_valid;
   line_t                                                 ld_c1_line;
   logic                                                  ld_c2_tx_valid;
@@ -176,10 +198,12 @@ module tb_pipe;
       .ld_data_row_o       (ld_data_row),
       .ld_data_gnt_i       (ld_data_gnt),
       .ld_data_rdata_i     (ld_data_rdata),
+      .ld_data_urgent_o    (ld_data_urgent),
       .dr_data_rd_req_o    (dr_data_rd_req),
       .dr_data_rd_way_o    (dr_data_rd_way),
       .dr_data_rd_row_o    (dr_data_rd_row),
       .dr_data_urgent_o    (dr_data_urgent),
+      .dr_data_pressure_o  (dr_data_pressure),
       .dr_data_rd_gnt_i    (dr_data_rd_gnt),
       .dr_data_rdata_i     (dr_data_rdata),
       .dr_data_wr_req_o    (dr_data_wr_req),
@@ -202,10 +226,17 @@ module tb_pipe;
       .mshr_done_id_i      (mshr_done_id),
       .mshr_done_error_i   (mshr_done_error),
       .sb_mshr_wait_o      (sb_mshr_wait),
+      .dr_clean_busy_i     (dr_clean_busy),
+      .dr_clean_valid_o    (dr_clean_valid),
+      .dr_clean_line_o     (dr_clean_line),
+      .dr_clean_way_o      (dr_clean_way),
+      .dr_clean_ready_i    (dr_clean_ready),
       .dr_d1_valid_o       (dr_d1_valid),
       .dr_d1_line_o        (dr_d1_line),
+      .dr_d1_tx_o          (dr_d1_tx),
       .dr_d2_valid_o       (dr_d2_valid),
       .dr_d2_line_o        (dr_d2_line),
+      .dr_d2_tx_o          (dr_d2_tx),
       .ld_c1_tx_valid_o    (ld_c1_tx_valid),
       .ld_c1_line_o        (ld_c1_line),
       .ld_c2_tx_valid_o    (ld_c2_tx_valid),
@@ -255,6 +286,11 @@ module tb_pipe;
   int p_shared_join;
   int ack_delay_min;
   int ack_delay_max;
+  int p_clean_ready;
+  int clean_send_min;
+  int clean_send_max;
+  int clean_ack_min;
+  int clean_ack_max;
 
   function automatic bit chance(input int per_mille);
     return int'($urandom_range(999)) < per_mille;
@@ -332,8 +368,10 @@ module tb_pipe;
   bit dr_rd_ok;
   bit dr_wr_ok;
   bit miss_ok;
+  bit clean_ok;
 
   always @(negedge clk) begin
+    clean_ok <= chance(p_clean_ready);
     tag0_ok <= chance(p_tag0_gnt);
     tag1_ok <= chance(p_tag1_gnt);
     ld_ok <= chance(p_ld_gnt) && !force_ld_deny;
@@ -386,16 +424,20 @@ module tb_pipe;
     end
   end
 
-  // data array: priority of an urgent drain over the load, write ahead of read
+  // data array: an urgent drain, or occupancy against a load that is not urgent, puts
+  // the drain ahead of the load, and the drain write goes ahead of its read
+  logic drain_first;
+
   always_comb begin
+    drain_first = dr_data_urgent || (dr_data_pressure && !ld_data_urgent);
     dr_data_wr_gnt = dr_data_wr_req && dr_wr_ok &&
-        !(ld_data_req && !dr_data_urgent && ld_data_way == dr_data_wr_way);
+        !(ld_data_req && !drain_first && ld_data_way == dr_data_wr_way);
     dr_data_rd_gnt = dr_data_rd_req && dr_rd_ok &&
-        !(ld_data_req && !dr_data_urgent && ld_data_way == dr_data_rd_way) &&
+        !(ld_data_req && !drain_first && ld_data_way == dr_data_rd_way) &&
         !(dr_data_wr_req && dr_data_wr_way == dr_data_rd_way);
     ld_data_gnt = ld_data_req && ld_ok &&
-        !(dr_data_urgent && dr_data_wr_req && dr_data_wr_way == ld_data_way) &&
-        !(dr_data_urgent && dr_data_rd_req && dr_data_rd_way == ld_data_way);
+        !(drain_first && dr_data_wr_req && dr_data_wr_way == ld_data_way) &&
+        !(drain_first && dr_data_rd_req && dr_data_rd_way == ld_data_way);
   end
 
   // every macro access must name a valid way that holds the line of the request
@@ -501,6 +543,24 @@ module tb_pipe;
     dr_miss_id = dr_mshr_pick >= 0 ? MshrIdW'(dr_mshr_pick) : '0;
   end
 
+  // clean copies: busy for the D1 line while its entry waits for the WB_ACK
+  clean_t clean[CleanSlots];
+
+  function automatic int free_clean();
+    for (int c = 0; c < CleanSlots; c++) begin
+      if (!clean[c].valid) return c;
+    end
+    return -1;
+  endfunction
+
+  always_comb begin
+    dr_clean_busy = 1'b0;
+    for (int c = 0; c < CleanSlots; c++) begin
+      if (clean[c].valid && clean[c].line == dr_d1_line) dr_clean_busy = 1'b1;
+    end
+    dr_clean_ready = clean_ok && free_clean() >= 0;
+  end
+
   // snoops and victims
   logic snp_pick;
   logic snp_pick_shared;
@@ -537,7 +597,7 @@ module tb_pipe;
       pend[fill_slot].line
   ) == snp_pick_set && fill_way == int'(snp_pick_way)) && !line_held(
       snp_pick_set, snp_pick_way
-  );
+  ) && !tx_active && !tx_aborted;
   assign snp_s2_set = snp_pick_set;
   assign snp_s2_way = snp_pick_way;
   assign snp_s2_inval = snp_s2_valid && !snp_pick_shared;
@@ -565,6 +625,18 @@ module tb_pipe;
   int n_dr_refused;
   int n_touch;
   int n_touch_tx;
+  int n_ld_miss_tx;
+  int n_dr_miss_tx;
+  int n_dr_upgrade_tx;
+  int n_write_tx;
+  int n_clean_req;
+  int n_clean_refused;
+  int n_clean_sent;
+  int n_clean_acks;
+  int n_clean_dropped;
+  int n_busy_cancel;
+  int n_busy_cancel_plain;
+  longint last_clean_ack;
   int last_dr_miss_id;
   longint unsigned last_shared_free;
   longint first_dr_tag;
@@ -584,6 +656,14 @@ module tb_pipe;
         load_reads.push_back('{cycle, ld_data_way, ld_data_row});
       end
       if (ld_miss_valid) n_ld_miss++;
+      if (ld_miss_valid && ld_miss.tx) n_ld_miss_tx++;
+      if (dr_miss_valid && dr_miss_ready && dr_miss.tx) n_dr_miss_tx++;
+      if (dr_miss_valid && dr_miss_ready && dr_miss.tx && dr_miss.upgrade) n_dr_upgrade_tx++;
+      if (dr_write_valid && dr_write_tx) n_write_tx++;
+      if (dr_d1_valid && dr_clean_busy) begin
+        n_busy_cancel++;
+        if (!dr_d1_tx) n_busy_cancel_plain++;
+      end
       if (ld_touch_valid) begin
         n_touch++;
         if (ld_touch_tx) n_touch_tx++;
@@ -617,6 +697,18 @@ module tb_pipe;
     n_dr_refused = 0;
     n_touch = 0;
     n_touch_tx = 0;
+    n_ld_miss_tx = 0;
+    n_dr_miss_tx = 0;
+    n_dr_upgrade_tx = 0;
+    n_write_tx = 0;
+    n_clean_req = 0;
+    n_clean_refused = 0;
+    n_clean_sent = 0;
+    n_clean_acks = 0;
+    n_clean_dropped = 0;
+    n_busy_cancel = 0;
+    n_busy_cancel_plain = 0;
+    last_clean_ack = -1;
     first_dr_tag = -1;
     drain_writes.delete();
     load_reads.delete();
@@ -639,6 +731,69 @@ module tb_pipe;
       fill_slot  <= 0;
       fill_way   <= 0;
     end else begin
+      // clean copies, placed ahead of the victim and snoop updates so that those win
+      for (int c = 0; c < CleanSlots; c++) begin
+        if (clean[c].valid) begin
+          int set;
+          set = int'(line_set(clean[c].line));
+          if (!clean[c].sent) begin
+            if (clean[c].send_timer > 0) begin
+              clean[c].send_timer--;
+            end else begin
+              // the home node keeps the data only while this block still owns the line
+              clean[c].sent = 1'b1;
+              n_clean_sent++;
+              if (mesi_q[set][clean[c].way] != MesiI && tag_q[set][clean[c].way] == line_tag(
+                      clean[c].line
+                  )) begin
+                l2_mem[clean[c].line] = cache_line(clean[c].way, clean[c].line);
+              end
+            end
+          end else if (clean[c].ack_timer > 0) begin
+            clean[c].ack_timer--;
+          end else begin
+            if (mesi_q[set][clean[c].way] == MesiM && tag_q[set][clean[c].way] == line_tag(
+                    clean[c].line
+                )) begin
+              mesi_q[set][clean[c].way] <= MesiE;
+            end
+            clean[c].valid = 1'b0;
+            n_clean_acks++;
+            last_clean_ack = longint'(cycle);
+          end
+        end
+      end
+      if (tx_abort) begin
+        for (int c = 0; c < CleanSlots; c++) begin
+          if (clean[c].valid && !clean[c].sent) begin
+            clean[c].valid = 1'b0;
+            n_clean_dropped++;
+          end
+        end
+      end
+      if (dr_clean_valid && dr_clean_ready) begin
+        int slot;
+        int set;
+        slot = free_clean();
+        set  = int'(line_set(dr_clean_line));
+        if (mesi_q[set][dr_clean_way] != MesiM || wbit_q[set][dr_clean_way] ||
+            tag_q[set][dr_clean_way] != line_tag(
+                dr_clean_line
+            )) begin
+          fail("clean copy of a line that is not M with W clear in the named way");
+        end
+        clean[slot] = '{
+            1'b1,
+            dr_clean_line,
+            int'(dr_clean_way),
+            1'b0,
+            $urandom_range(clean_send_max, clean_send_min),
+            $urandom_range(clean_ack_max, clean_ack_min)
+        };
+        n_clean_req++;
+      end
+      if (dr_clean_valid && !dr_clean_ready) n_clean_refused++;
+
       // drain write
       if (dr_write_valid) begin
         if (!(mesi_q[dr_write_set][dr_write_way] inside {MesiE, MesiM})) begin
@@ -694,11 +849,11 @@ module tb_pipe;
                   // a way held by an MSHR until its COMP_ACK is reserved
                   victim = $urandom_range(NumWays - 1);
                   for (int k = 0; k < NumWays; k++) begin
-                    if (line_held(SetWidth'(set), WayWidth'(victim))) begin
+                    if (victim_blocked(set, victim)) begin
                       victim = (victim + 1) % NumWays;
                     end
                   end
-                  if (line_held(SetWidth'(set), WayWidth'(victim))) fail("no victim way left");
+                  if (victim_blocked(set, victim)) fail("no victim way left");
                   fill_state <= FillEvict;
                   fill_way   <= victim;
                 end
@@ -778,6 +933,18 @@ module tb_pipe;
       end
     end
   end
+
+  // victim choice passes over W lines, which would need a capacity abort, and lines
+  // with a clean copy in flight
+  function automatic bit victim_blocked(input int set, input int way);
+    if (line_held(SetWidth'(set), WayWidth'(way)) || wbit_q[set][way]) return 1'b1;
+    for (int c = 0; c < CleanSlots; c++) begin
+      if (clean[c].valid && int'(line_set(clean[c].line)) == set && clean[c].way == way) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // RD_SHARED is granted S, and sometimes also after a store joined it
   function automatic bit fill_granted_shared(input int slot);
@@ -1099,13 +1266,97 @@ module tb_pipe;
     end
   end
 
+  // replay bound of load hits, checked for loads whose way and whose drains on that
+  // way were never refused by the stand-ins for snoop and fill accesses
+  longint unsigned c1_entry_cycle[LoadIds];
+  bit c1_tracked[LoadIds];
+  bit c1_disturbed[LoadIds];
+  bit c1_missed[LoadIds];
+  int bound_checked;
+  int bound_worst;
+  int urgent_load_grants;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ld_rsp_valid && c1_tracked[ld_rsp.id]) begin
+        c1_tracked[ld_rsp.id] = 1'b0;
+        if (!c1_missed[ld_rsp.id] && !c1_disturbed[ld_rsp.id]) begin
+          int latency;
+          latency = int'(cycle - c1_entry_cycle[ld_rsp.id]);
+          bound_checked++;
+          if (latency > bound_worst) bound_worst = latency;
+          if (latency > int'(LoadBound)) begin
+            fail($sformatf("load id %0d answered %0d cycles after it entered C1", ld_rsp.id, latency
+                 ));
+          end
+        end
+      end
+      if (dut.u_load.c1_valid_q) begin
+        int id;
+        id = int'(dut.u_load.c1_req_q.id);
+        if (dut.u_load.c1_first_q) begin
+          c1_entry_cycle[id] = cycle;
+          c1_tracked[id] = 1'b1;
+          c1_disturbed[id] = 1'b0;
+          c1_missed[id] = 1'b0;
+        end
+        if ((ld_data_req && !ld_ok) ||
+            (dr_data_wr_req && !dr_wr_ok && dr_data_wr_way == ld_data_way) ||
+            (dr_data_rd_req && !dr_rd_ok && dr_data_rd_way == ld_data_way)) begin
+          c1_disturbed[id] = 1'b1;
+        end
+        if (ld_miss_valid) c1_missed[id] = 1'b1;
+        if (ld_data_urgent && ld_data_req && ld_data_gnt) urgent_load_grants++;
+      end
+    end
+  end
+
+  // transactional marks: a load keeps the state of its acceptance until an abort, and
+  // every entry of a line is plain or transactional as its stores were
+  bit ld_tx_mark[LoadIds];
+  bit line_tx[line_t];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ld_miss_valid && ld_miss.tx !== (ld_tx_mark[ld_miss.id] && !tx_abort)) begin
+        fail($sformatf("load miss id %0d carries tx %0b", ld_miss.id, ld_miss.tx));
+      end
+      if (ld_touch_valid && ld_touch_tx !==
+          (ld_tx_mark[dut.u_load.c1_req_q.id] && !tx_abort && !tx_aborted)) begin
+        fail($sformatf("load hit sets R %0b", ld_touch_tx));
+      end
+      if (dr_d1_valid && line_tx.exists(dr_d1_line) && dr_d1_tx !== line_tx[dr_d1_line]) begin
+        fail("drain in D1 carries the wrong transactional mark");
+      end
+      if (dr_miss_valid && line_tx.exists(
+              dr_miss.line
+          ) && dr_miss.tx !== line_tx[dr_miss.line]) begin
+        fail("drain miss carries the wrong transactional mark");
+      end
+      if (dr_write_valid && line_tx.exists(dr_d2_line) && dr_write_tx !== line_tx[dr_d2_line]) begin
+        fail("drain write carries the wrong transactional mark");
+      end
+      if (dr_d2_valid !== dr_write_valid || (dr_d2_valid && dr_d2_tx !== dr_write_tx)) begin
+        fail("D2 report differs from the drain write");
+      end
+      if (tx_abort) begin
+        for (int i = 0; i < LoadIds; i++) ld_tx_mark[i] = 1'b0;
+      end
+      if (ld_req_valid && ld_req_ready) ld_tx_mark[ld_req.id] = tx_active && !tx_abort;
+      if (st_req_valid && st_req_ready && !tx_aborted && !tx_abort && st_req.be != '0) begin
+        line_tx[dw_line(st_req.addr)] = tx_active;
+      end
+    end
+  end
+
   // control outputs never unknown out of reset
   always @(posedge clk) begin
     if (rst_n && $isunknown(
             {ld_req_ready, st_req_ready, ld_rsp_valid, ld_tag_req, dr_tag_req,
                              ld_data_req, dr_data_rd_req, dr_data_wr_req, ld_miss_valid,
                              dr_miss_valid, dr_write_valid, sb_empty, tx_busy,
-                             fill_rsp_ready, dr_data_urgent}
+                             fill_rsp_ready, dr_data_urgent, dr_data_pressure, ld_data_urgent,
+                             dr_clean_valid, dr_d1_tx, dr_d2_tx}
         )) begin
       fail("control output unknown");
     end
@@ -1268,6 +1519,9 @@ module tb_pipe;
       outstanding[i] = 1'b0;
       checked[i] = 1'b0;
     end
+    for (int c = 0; c < CleanSlots; c++) clean[c].valid = 1'b0;
+    for (int i = 0; i < LoadIds; i++) c1_tracked[i] = 1'b0;
+    line_tx.delete();
     fill_queue.delete();
     done_queue.delete();
     waiting_loads = 0;
@@ -1315,6 +1569,11 @@ module tb_pipe;
     p_shared_join = 0;
     ack_delay_min = 0;
     ack_delay_max = 2;
+    p_clean_ready = 1000;
+    clean_send_min = 0;
+    clean_send_max = 3;
+    clean_ack_min = 10;
+    clean_ack_max = 20;
   endtask
 
   task automatic start_test(input string name);
@@ -1807,7 +2066,8 @@ module tb_pipe;
     steps(2);
     p_tag1_gnt = 1000;
     while (!dr_data_rd_req) step();
-    if (!dr_data_urgent) fail("drain with six entries occupied was not urgent");
+    if (!dr_data_pressure) fail("drain with six entries occupied raised no pressure");
+    if (dr_data_urgent) fail("drain urgent before it lost its way");
     end_test(200);
   endtask
 
@@ -1923,6 +2183,9 @@ module tb_pipe;
     line_t lines[$];
     int snooped[4];
     start_test(with_reset ? "random traffic with a reset" : "random traffic");
+    bound_checked = 0;
+    bound_worst = 0;
+    urgent_load_grants = 0;
     snooped = '{5, 6, 37, 63};
     for (int s = 0; s < 4; s++) begin
       for (int t = 0; t < 10; t++) lines.push_back(make_line(t * 3 + 1, snooped[s]));
@@ -2024,11 +2287,558 @@ module tb_pipe;
     $display(
         "[%0d] random: %0d E and %0d S grants acknowledged, %0d held cycles, %0d stores left bound by S, %0d drains turned away",
         cycle, n_held_acks, n_shared_acks, n_hold_cycles, n_shared_left, n_dr_refused);
+    $display(
+        "[%0d] random: %0d load hits checked against the replay bound, worst %0d cycles, %0d urgent grants",
+        cycle, bound_checked, bound_worst, urgent_load_grants);
     if (responses < cycles / 4 || n_dr_write < cycles / 20 || n_ld_miss < 20 || n_dr_miss < 20) begin
       fail("random traffic did not exercise the pipe");
     end
     if (n_held_acks < 20 || n_hold_cycles < 20 || n_shared_acks < 20) begin
       fail("random traffic did not exercise the COMP_ACK hold");
+    end
+  endtask
+
+  // transaction helpers: BEGIN and COMMIT wait for the buffer, COMMIT makes the
+  // write set permanent, an abort is one edge
+  task automatic tx_begin();
+    drain_all(400);
+    tx_active = 1'b1;
+  endtask
+
+  task automatic tx_commit();
+    wait_loads(200);
+    drain_all(400);
+    for (int s = 0; s < NumSets; s++) begin
+      for (int w = 0; w < NumWays; w++) wbit_q[s][w] = 1'b0;
+    end
+    foreach (ref_tx[addr]) ref_mem[addr] = ref_tx[addr];
+    ref_tx.delete();
+    tx_active = 1'b0;
+  endtask
+
+  task automatic tx_abort_now(input bit asynchronous);
+    tx_abort = 1'b1;
+    step();
+    tx_abort   = 1'b0;
+    tx_active  = 1'b0;
+    tx_aborted = asynchronous;
+  endtask
+
+  // first D1 cycles of drains to one line
+  line_t pass_line;
+  longint unsigned pass_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && dr_d1_valid && dut.u_drain.d1_first_q && dr_d1_line == pass_line) begin
+      pass_cycles.push_back(cycle);
+    end
+  end
+
+  function automatic int min_pass_gap();
+    int gap;
+    gap = 1 << 30;
+    for (int i = 1; i < pass_cycles.size(); i++) begin
+      if (int'(pass_cycles[i] - pass_cycles[i-1]) < gap)
+        gap = int'(pass_cycles[i] - pass_cycles[i-1]);
+    end
+    return gap;
+  endfunction
+
+  longint write_cycle_of[line_t];
+
+  always @(posedge clk) begin
+    if (rst_n && dr_write_valid && !write_cycle_of.exists(dr_d2_line)) begin
+      write_cycle_of[dr_d2_line] = longint'(cycle);
+    end
+  end
+
+  task automatic wait_write(input line_t line, input int limit);
+    for (int i = 0; i < limit && !write_cycle_of.exists(line); i++) step();
+    if (!write_cycle_of.exists(line)) fail($sformatf("no drain write to line %0h", line));
+  endtask
+
+  function automatic int way_of(input line_t line);
+    int way;
+    way = find_way(line);
+    if (way < 0) $fatal(1, "line %0h is not resident", line);
+    return way;
+  endfunction
+
+  // A load stream and a store stream on one way. Every store takes a new partial
+  // row, so six or more entries stay occupied and each drain reads and writes the
+  // way. Each load must still be answered within its bound.
+  task automatic test_load_pressure();
+    line_t ld_line;
+    line_t st_lines[4];
+    int high_cycles;
+    int stores;
+    start_test("loads against a store stream under occupancy");
+    ld_line = make_line(30, 3);
+    preload(ld_line, MesiE);
+    for (int l = 0; l < 4; l++) begin
+      st_lines[l] = make_line(31 + l, 11 + 8 * l);
+      preload(st_lines[l], MesiE);
+      if (way_of(st_lines[l]) != way_of(ld_line)) $fatal(1, "store line not on the load way");
+    end
+    step();
+    bound_checked = 0;
+    bound_worst = 0;
+    urgent_load_grants = 0;
+    high_cycles = 0;
+    stores = 0;
+    for (int i = 0; i < 600; i++) begin
+      if (ld_req_valid && ld_accept_seen) ld_req_valid = 1'b0;
+      if (st_req_valid && st_accept_seen) begin
+        st_req_valid = 1'b0;
+        stores++;
+      end
+      if (!ld_req_valid && i < 560) begin
+        int id;
+        id = free_id();
+        if (id >= 0) begin
+          ld_req_valid = 1'b1;
+          ld_req.id = LoadIdWidth'(id);
+          ld_req.addr = dw_of(ld_line, i % 8);
+          ld_req.be = 8'hff;
+        end
+      end
+      if (!st_req_valid && i < 560) begin
+        st_req_valid = 1'b1;
+        st_req.addr = dw_of(st_lines[(stores/4)%4], 2 * (stores % 4));
+        st_req.be = 8'h01;
+        st_req.data = 64'(stores);
+      end
+      @(posedge clk);
+      #1;
+      if (dut.u_sbuf.occupied_high_o) high_cycles++;
+      @(negedge clk);
+    end
+    idle_core();
+    end_test(400);
+    $display(
+        "[%0d] pressure: %0d loads within the bound (worst %0d), %0d urgent grants, %0d stores, %0d cycles with six entries",
+        cycle, bound_checked, bound_worst, urgent_load_grants, stores, high_cycles);
+    if (high_cycles < 400) fail("the store stream did not keep six entries occupied");
+    if (bound_checked < 100) fail("too few loads answered under occupancy");
+    if (urgent_load_grants == 0) fail("no load needed its urgency");
+  endtask
+
+  // DR3: an abort cancels a transactional drain to an E line in D0, D1 or D2
+  task automatic test_abort_drain_stages();
+    for (int stage = 0; stage < 3; stage++) begin
+      line_t line;
+      int writes;
+      bit seen;
+      start_test($sformatf("abort with a transactional drain in D%0d", stage));
+      line = make_line(50 + stage, 13);
+      preload(line, MesiE);
+      step();
+      tx_begin();
+      // keep the drain in the wanted stage
+      case (stage)
+        0: p_tag1_gnt = 0;
+        1: p_dr_rd_gnt = 0;
+        default: p_dr_wr_gnt = 0;
+      endcase
+      store(dw_of(line, 3), 8'h3c, 64'h0000_7777_7777_0000);
+      drain_req = 1'b1;
+      seen = 1'b0;
+      for (int i = 0; i < 40 && !seen; i++) begin
+        step();
+        seen = stage == 0 ? dut.u_drain.d0_valid_q :
+            stage == 1 ? dut.u_drain.d1_valid_q : dut.u_drain.d2_valid_q;
+      end
+      if (!seen) fail($sformatf("drain never reached D%0d", stage));
+      steps(2);
+      writes = n_dr_write;
+      tx_abort_now(1'b0);
+      drain_req = 1'b0;
+      default_knobs();
+      if (!sb_empty) fail("abort left an entry or a drain");
+      if (tx_busy) fail("transactional work reported after the abort");
+      steps(12);
+      if (n_dr_write != writes) fail($sformatf("drain in D%0d wrote after the abort", stage));
+      if (mesi_q[13][way_of(line)] != MesiE || wbit_q[13][way_of(line)]) begin
+        fail("line changed by the aborted drain");
+      end
+      load(dw_of(line, 3), 8'hff);
+      end_test(200);
+    end
+  endtask
+
+  // ABORTED: stores are dropped, loads are answered without R
+  task automatic test_aborted_store();
+    line_t line;
+    start_test("stores dropped and loads unmarked while aborted");
+    line = make_line(55, 14);
+    preload(line, MesiE);
+    step();
+    tx_begin();
+    store(dw_of(line, 0), 8'h0f, 64'h1111_2222);
+    if (!tx_busy) fail("transactional store not reported busy");
+    tx_abort_now(1'b1);
+    if (!sb_empty || tx_busy) fail("abort left transactional work");
+    clear_counters();
+    store(dw_of(line, 0), 8'hff, 64'hdead_dead_dead_dead);
+    store(dw_of(line, 6), 8'hff, 64'hbeef_beef_beef_beef);
+    drain_req = 1'b1;
+    for (int i = 0; i < 12; i++) begin
+      if (!sb_empty || tx_busy || dr_tag_req) fail("store taken into the buffer while aborted");
+      step();
+    end
+    drain_req = 1'b0;
+    load(dw_of(line, 0), 8'hff);
+    load(dw_of(line, 6), 8'hff);
+    wait_loads(20);
+    if (n_touch != 2 || n_touch_tx != 0) fail("load in ABORTED did not hit without R");
+    if (n_dr_write != 0) fail("dropped store was written");
+    // the core takes the report, plain stores go in again
+    tx_aborted = 1'b0;
+    store(dw_of(line, 6), 8'h01, 64'h5a);
+    if (sb_empty) fail("plain store after the report was not buffered");
+    end_test(200);
+  endtask
+
+  // transactional marks on load misses, and busy while a transactional load waits
+  task automatic test_tx_loads();
+    line_t hit_line;
+    start_test("transactional load misses and busy");
+    hit_line = make_line(56, 15);
+    preload(hit_line, MesiE);
+    step();
+    tx_begin();
+    load(dw_of(make_line(57, 15), 0), 8'hff);
+    wait_loads(40);
+    if (n_ld_miss != 1 || n_ld_miss_tx != 1) fail("miss in ACTIVE not marked transactional");
+    force_ld_deny = 1'b1;
+    load(dw_of(hit_line, 1), 8'hff);
+    steps(3);
+    if (!tx_busy) fail("transactional load held in C1 not reported busy");
+    force_ld_deny = 1'b0;
+    wait_loads(20);
+    steps(2);
+    if (tx_busy) fail("busy with no transactional work left");
+    tx_abort_now(1'b1);
+    load(dw_of(make_line(58, 15), 0), 8'hff);
+    wait_loads(40);
+    if (n_ld_miss != 2 || n_ld_miss_tx != 1) fail("miss in ABORTED marked transactional");
+    tx_aborted = 1'b0;
+    load(dw_of(make_line(59, 15), 0), 8'hff);
+    wait_loads(40);
+    if (n_ld_miss != 3 || n_ld_miss_tx != 1) fail("plain miss marked transactional");
+    end_test(200);
+  endtask
+
+  // transactional drains that need no clean copy, then a commit
+  task automatic test_tx_drain_states();
+    line_t e_line;
+    line_t s_line;
+    line_t absent;
+    start_test("transactional drains to E, M with W, S and absent lines");
+    e_line = make_line(60, 16);
+    s_line = make_line(61, 16);
+    absent = make_line(62, 16);
+    preload(e_line, MesiE);
+    preload(s_line, MesiS);
+    step();
+    tx_begin();
+    store(dw_of(e_line, 0), 8'h0f, 64'h0a0a_0a0a);
+    drain_all(60);
+    if (mesi_q[16][way_of(e_line)] != MesiM || !wbit_q[16][way_of(e_line)]) begin
+      fail("transactional write to an E line did not leave it M with W");
+    end
+    store(dw_of(e_line, 3), 8'hf0, 64'h0b0b_0b0b_0000_0000);
+    store(dw_of(s_line, 1), 8'h03, 64'h0c0c);
+    store(dw_of(absent, 5), 8'hff, 64'h0d0d_0d0d_0d0d_0d0d);
+    drain_all(400);
+    if (n_clean_req != 0 || n_clean_refused != 0) fail("clean copy asked for a line with W or E");
+    if (n_write_tx != 4) fail($sformatf("%0d of 4 transactional rows written", n_write_tx));
+    if (n_dr_miss_tx != 2 || n_dr_upgrade_tx != 1) fail("S and absent lines not fetched as tx");
+    if (!wbit_q[16][way_of(s_line)] || !wbit_q[16][way_of(absent)]) fail("W not set by a fill");
+    load(dw_of(e_line, 0), 8'hff);
+    load(dw_of(s_line, 1), 8'hff);
+    tx_commit();
+    load(dw_of(absent, 5), 8'hff);
+    end_test(200);
+  endtask
+
+  // DR1: a transactional store to a dirty line waits for the WB_ACK of its clean copy
+  task automatic test_clean_copy(input bit commit);
+    line_t line;
+    line_t other;
+    int way;
+    start_test(
+        commit ? "clean copy before a transactional store, then commit" :
+                        "clean copy before a transactional store, then abort");
+    line  = make_line(63, 17);
+    other = make_line(64, 18);
+    preload(line, MesiE);
+    preload(other, MesiE);
+    step();
+    // the line is dirty with data the L2 does not have
+    store(dw_of(line, 1), 8'hff, 64'h600d_600d_600d_600d);
+    drain_all(40);
+    way = way_of(line);
+    if (mesi_q[17][way] != MesiM) fail("line not dirty");
+    clean_ack_min = 40;
+    clean_ack_max = 40;
+    p_clean_ready = 0;
+    pass_line = line;
+    pass_cycles.delete();
+    write_cycle_of.delete();
+    tx_begin();
+    store(dw_of(line, 2), 8'h0f, 64'h0000_0000_7a7a_7a7a);
+    store(dw_of(other, 0), 8'hff, 64'h0e0e_0e0e_0e0e_0e0e);
+    drain_req = 1'b1;
+    steps(16);
+    if (n_clean_refused == 0 || n_clean_req != 0) fail("clean copy refused was not retried");
+    if (write_cycle_of.exists(line)) fail("transactional store written without its clean copy");
+    p_clean_ready = 1000;
+    for (int i = 0; i < 40 && n_clean_req == 0; i++) step();
+    if (n_clean_req != 1) fail("clean copy never requested");
+    wait_write(line, 200);
+    drain_req = 1'b0;
+    if (n_clean_req != 1) fail($sformatf("%0d clean copies of one line", n_clean_req));
+    if (last_clean_ack < 0 || write_cycle_of[line] <= last_clean_ack) begin
+      fail("transactional store written before the WB_ACK of its clean copy");
+    end
+    if (!write_cycle_of.exists(other) || write_cycle_of[other] >= last_clean_ack) begin
+      fail("the other line waited behind the clean copy");
+    end
+    if (n_busy_cancel == 0) fail("no pass met the unacknowledged clean copy");
+    if (min_pass_gap() < 10) fail($sformatf("entry retried after %0d cycles", min_pass_gap()));
+    if (mesi_q[17][way] != MesiM || !wbit_q[17][way]) fail("line not M with W after the store");
+    // the L2 holds the value from before the transaction
+    for (int b = 0; b < LineBytes; b++) begin
+      longint unsigned addr;
+      addr = 64'({line, 6'(b)});
+      if (l2_line(
+              line
+          ) [b*8+:8] !== (ref_mem.exists(
+              addr
+          ) ? ref_mem[addr] : initial_byte(
+              addr
+          ))) begin
+        fail($sformatf("clean copy byte %0d differs from the value before the transaction", b));
+        break;
+      end
+    end
+    $display("[%0d] clean copy: %0d passes, closest %0d cycles apart, %0d busy cancels", cycle,
+             pass_cycles.size(), min_pass_gap(), n_busy_cancel);
+    load(dw_of(line, 2), 8'hff);
+    if (commit) begin
+      tx_commit();
+    end else begin
+      wait_loads(20);
+      tx_abort_now(1'b0);
+      if (mesi_q[17][way] != MesiI) fail("W line survived the abort");
+    end
+    load(dw_of(line, 2), 8'hff);
+    load(dw_of(line, 1), 8'hff);
+    end_test(200);
+  endtask
+
+  // a plain store to a line whose WR_CLEAN outlived an abort waits for the WB_ACK,
+  // and a clean copy dropped before it was sent holds nothing back
+  task automatic test_clean_busy_plain(input bit sent);
+    line_t line;
+    int way;
+    start_test(
+        sent ? "plain store behind a WR_CLEAN sent before an abort" :
+                      "plain store after a clean copy dropped by an abort");
+    line = make_line(65, 19);
+    preload(line, MesiM);
+    step();
+    way = way_of(line);
+    clean_ack_min = 60;
+    clean_ack_max = 60;
+    clean_send_min = sent ? 0 : 40;
+    clean_send_max = sent ? 0 : 40;
+    write_cycle_of.delete();
+    tx_begin();
+    store(dw_of(line, 4), 8'hff, 64'h1357_9bdf_1357_9bdf);
+    drain_req = 1'b1;
+    for (int i = 0; i < 40 && n_clean_req == 0; i++) step();
+    if (n_clean_req != 1) fail("clean copy never requested");
+    steps(2);
+    if (sent && n_clean_sent != 1) fail("WR_CLEAN not sent before the abort");
+    tx_abort_now(1'b0);
+    drain_req = 1'b0;
+    if (!sent && n_clean_dropped != 1) fail("unsent clean copy not dropped by the abort");
+    if (mesi_q[19][way] != MesiM) fail("line without W changed by the abort");
+    store(dw_of(line, 6), 8'h0f, 64'h2468_ace0);
+    drain_req = 1'b1;
+    wait_write(line, 200);
+    drain_req = 1'b0;
+    if (sent) begin
+      if (n_busy_cancel_plain == 0) fail("plain store did not meet the WR_CLEAN");
+      if (last_clean_ack < 0 || write_cycle_of[line] <= last_clean_ack) begin
+        fail("plain store written before the WB_ACK of the WR_CLEAN");
+      end
+    end else if (n_busy_cancel_plain != 0) begin
+      fail("plain store held by a dropped clean copy");
+    end
+    load(dw_of(line, 6), 8'hff);
+    load(dw_of(line, 4), 8'hff);
+    end_test(200);
+  endtask
+
+  // random traffic over a few sets, in plain phases and in transactions that
+  // commit, abort on request, or abort at any cycle and pass through ABORTED
+  task automatic finish_requests();
+    force_ld_deny = 1'b0;
+    drain_req = 1'b0;
+    if (ld_req_valid && ld_accept_seen) ld_req_valid = 1'b0;
+    if (st_req_valid && st_accept_seen) st_req_valid = 1'b0;
+    while (ld_req_valid || st_req_valid) begin
+      @(posedge clk);
+      #1;
+      if (ld_accept_seen) ld_req_valid = 1'b0;
+      if (st_accept_seen) st_req_valid = 1'b0;
+      @(negedge clk);
+    end
+    idle_core();
+  endtask
+
+  task automatic traffic_cycle(input line_t lines[$]);
+    line_t line;
+    if (ld_req_valid && ld_accept_seen) ld_req_valid = 1'b0;
+    if (st_req_valid && st_accept_seen) st_req_valid = 1'b0;
+    if (!ld_req_valid && $urandom_range(99) < 50) begin
+      int id;
+      id = free_id();
+      if (id >= 0) begin
+        line = lines[$urandom_range(lines.size()-1)];
+        ld_req_valid = 1'b1;
+        ld_req.id = LoadIdWidth'(id);
+        ld_req.addr = dw_of(line, $urandom_range(7));
+        ld_req.be = $urandom_range(3) == 0 ? 8'hff : be_t'($urandom_range(255, 1));
+      end
+    end
+    if (!st_req_valid && $urandom_range(99) < 40) begin
+      if (ld_req_valid && $urandom_range(2) == 0) begin
+        st_req.addr = ld_req.addr;
+      end else begin
+        line = lines[$urandom_range(lines.size()-1)];
+        st_req.addr = dw_of(line, $urandom_range(7));
+      end
+      st_req_valid = 1'b1;
+      st_req.be = $urandom_range(3) == 0 ? 8'hff : be_t'($urandom_range(255, 1));
+      st_req.data = {$urandom(), $urandom()};
+    end
+    drain_req = $urandom_range(99) < 3;
+    force_ld_deny = $urandom_range(99) < 3;
+    @(posedge clk);
+    #1;
+    @(negedge clk);
+  endtask
+
+  task automatic test_random_tx(input int cycles);
+    line_t lines[$];
+    int sets[3];
+    int commits;
+    int explicit_aborts;
+    int async_aborts;
+    int clean_requests;
+    int clean_acks;
+    int tx_writes;
+    int busy_cancels;
+    int plain_busy_cancels;
+    longint unsigned stop;
+    start_test("random transactional traffic");
+    bound_checked = 0;
+    bound_worst = 0;
+    sets = '{21, 29, 45};
+    for (int s = 0; s < 3; s++) begin
+      for (int t = 0; t < 6; t++) lines.push_back(make_line(70 + t, sets[s]));
+      snoop_sets.push_back(SetWidth'(sets[s]));
+    end
+    foreach (lines[i]) begin
+      int pick;
+      pick = $urandom_range(3);
+      if (pick != 0) preload(lines[i], pick == 1 ? MesiS : pick == 2 ? MesiE : MesiM);
+    end
+    p_tag0_gnt = 900;
+    p_tag1_gnt = 800;
+    p_ld_gnt = 850;
+    p_dr_rd_gnt = 750;
+    p_dr_wr_gnt = 750;
+    p_miss_ready = 800;
+    p_snoop = 20;
+    miss_latency_min = 3;
+    miss_latency_max = 20;
+    p_clean_ready = 700;
+    clean_send_min = 0;
+    clean_send_max = 4;
+    clean_ack_min = 5;
+    clean_ack_max = 30;
+    commits = 0;
+    explicit_aborts = 0;
+    async_aborts = 0;
+    clean_requests = 0;
+    clean_acks = 0;
+    tx_writes = 0;
+    busy_cancels = 0;
+    plain_busy_cancels = 0;
+    step();
+    stop = cycle + 64'(cycles);
+    while (cycle < stop) begin
+      int length;
+      int ending;
+      // plain phase
+      length = $urandom_range(60, 10);
+      for (int c = 0; c < length; c++) traffic_cycle(lines);
+      finish_requests();
+      tx_begin();
+      // transaction
+      length = $urandom_range(80, 5);
+      ending = $urandom_range(2);
+      for (int c = 0; c < length; c++) begin
+        if (ending == 2 && c == length - 1) tx_abort = 1'b1;
+        traffic_cycle(lines);
+      end
+      case (ending)
+        0: begin
+          finish_requests();
+          tx_commit();
+          commits++;
+        end
+        1: begin
+          finish_requests();
+          tx_abort_now(1'b0);
+          explicit_aborts++;
+        end
+        default: begin
+          tx_abort = 1'b0;
+          tx_active = 1'b0;
+          tx_aborted = 1'b1;
+          length = $urandom_range(15);
+          for (int c = 0; c < length; c++) traffic_cycle(lines);
+          finish_requests();
+          tx_aborted = 1'b0;
+          async_aborts++;
+        end
+      endcase
+      if (ending != 0 && (!sb_empty || tx_busy)) fail("transactional work left after the abort");
+      clean_requests += n_clean_req;
+      clean_acks += n_clean_acks;
+      tx_writes += n_write_tx;
+      busy_cancels += n_busy_cancel;
+      plain_busy_cancels += n_busy_cancel_plain;
+      clear_counters();
+    end
+    idle_core();
+    p_snoop = 0;
+    end_test(2000);
+    $display(
+        "[%0d] random tx: %0d commits, %0d explicit and %0d asynchronous aborts, %0d transactional rows written",
+        cycle, commits, explicit_aborts, async_aborts, tx_writes);
+    $display(
+        "[%0d] random tx: %0d clean copies asked, %0d acknowledged, %0d busy cancels (%0d plain), %0d hits checked against the bound",
+        cycle, clean_requests, clean_acks, busy_cancels, plain_busy_cancels, bound_checked);
+    if (commits < 10 || explicit_aborts < 10 || async_aborts < 10 || tx_writes < 100 ||
+        clean_requests < 10 || busy_cancels < 10 || plain_busy_cancels == 0) begin
+      fail("random transactional traffic did not exercise the rules");
     end
   endtask
 
@@ -2054,11 +2864,21 @@ module tb_pipe;
     test_abort();
     test_tx_touch();
     test_urgency();
+    test_load_pressure();
+    test_abort_drain_stages();
+    test_aborted_store();
+    test_tx_loads();
+    test_tx_drain_states();
+    test_clean_copy(1'b1);
+    test_clean_copy(1'b0);
+    test_clean_busy_plain(1'b1);
+    test_clean_busy_plain(1'b0);
     test_comp_ack_hold();
     test_shared_join();
     test_stream();
     test_random(random_cycles, 1'b0);
     test_random(random_cycles, 1'b1);
+    test_random_tx(random_cycles);
     if (errors != 0) $fatal(1, "tb_pipe failed with %0d errors", errors);
     $display("TEST PASSED: tb_pipe");
     $finish;
@@ -2069,6 +2889,12 @@ module tb_pipe;
     longint unsigned limit;
     if (!$value$plusargs("watchdog=%d", limit)) limit = 64'(WatchdogCycles);
     wait (cycle >= limit);
+    $display("tb_pipe: load valid %0b ready %0b, store valid %0b ready %0b, tx %0b%0b, empty %0b",
+             ld_req_valid, ld_req_ready, st_req_valid, st_req_ready, tx_active, tx_aborted,
+             sb_empty);
+    $display("tb_pipe: hold %0b c1 %0b, d0 %0b d1 %0b d2 %0b, entries %p", dut.u_load.hold_valid_q,
+             dut.u_load.c1_valid_q, dut.u_drain.d0_valid_q, dut.u_drain.d1_valid_q,
+             dut.u_drain.d2_valid_q, dut.u_sbuf.state_q);
     $fatal(1, "tb_pipe: watchdog at cycle %0d", cycle);
   end
 
