@@ -57,6 +57,16 @@ module adl_miss
     output logic                                  mshr_done_error_o,
     input  logic            [Cfg.MshrEntries-1:0] sb_mshr_wait_i,
 
+    // clean copies
+    input  logic                     dr_d1_valid_i,
+    input  logic [LineAddrWidth-1:0] dr_d1_line_i,
+    input  logic                     dr_d1_tx_i,
+    output logic                     dr_clean_busy_o,
+    input  logic                     dr_clean_valid_i,
+    input  logic [LineAddrWidth-1:0] dr_clean_line_i,
+    input  logic [     WayWidth-1:0] dr_clean_way_i,
+    output logic                     dr_clean_ready_o,
+
     // tag unit
     output logic                                   fill_tag_rd_req_o,
     output logic      [SetWidth-1:0]               fill_tag_rd_set_o,
@@ -123,10 +133,33 @@ module adl_miss
   localparam int unsigned FillNum = Cfg.FillBufferEntries;
   localparam int unsigned PendEntries = 4;
   localparam int unsigned PendIdW = $clog2(PendEntries);
+  localparam int unsigned OwnerW = (MshrIdW > PendIdW) ? MshrIdW : PendIdW;
+
+  // configuration range: ids travel in the 4-bit fabric id, and the pool and the overlay
+  // table report room for two loads
+  if (Cfg.MshrEntries < 2 || Cfg.MshrEntries > 2 ** TxnIdWidth) begin : gen_mshr_range
+    $error("adl_miss: MshrEntries must be 2 to 16");
+  end
+  if (Cfg.WriteBackEntries < 2 || Cfg.WriteBackEntries > 2 ** TxnIdWidth) begin : gen_wb_range
+    $error("adl_miss: WriteBackEntries must be 2 to 16");
+  end
+  if (Cfg.FillBufferEntries < 1 || Cfg.FillBufferEntries > Cfg.MshrEntries) begin : gen_fill_range
+    $error("adl_miss: FillBufferEntries must be 1 to MshrEntries");
+  end
+  if (Cfg.LoadWaitEntries < 2 || Cfg.LoadWaitEntries > 2 ** LoadIdWidth) begin : gen_pool_range
+    $error("adl_miss: LoadWaitEntries must be 2 to 64");
+  end
+  if (Cfg.OverlayEntries < 2 || Cfg.OverlayEntries > Cfg.LoadWaitEntries) begin : gen_overlay_range
+    $error("adl_miss: OverlayEntries must be 2 to LoadWaitEntries");
+  end
+  if (Cfg.Sets != NumSets || Cfg.Ways != NumWays || Cfg.LineBytes != LineBytes ||
+      Cfg.PaWidth != PaWidth || Cfg.LoadIdWidth != LoadIdWidth) begin : gen_geometry
+    $error("adl_miss: the cache geometry and load ids are fixed by adl_pkg");
+  end
 
   // mshr table
   logic                                        ld_owner_pend;
-  logic [      MshrIdW-1:0]                    ld_owner_idx;
+  logic [       OwnerW-1:0]                    ld_owner_idx;
   logic                                        pend_room1;
   logic                                        pend_room2;
   logic                                        relink_valid;
@@ -144,6 +177,8 @@ module adl_miss
   logic [      MshrNum-1:0]                    mshr_store;
   logic [      MshrNum-1:0]                    mshr_txld_now;
   logic [      MshrNum-1:0]                    mshr_waiting;
+  logic [      MshrNum-1:0]                    mshr_txst;
+  logic                                        mshr_tx_busy;
 
   // fill engine
   logic                                        rsv_valid;
@@ -164,15 +199,32 @@ module adl_miss
   logic [        WbIdW-1:0]                    wb_alloc_idx;
   logic                                        wb_alloc_valid;
   logic [LineAddrWidth-1:0]                    wb_alloc_line;
+  logic                                        wb_alloc_clean;
   logic                                        wb_row_valid;
   logic [        WbIdW-1:0]                    wb_row_idx;
   logic [  RowSelWidth-1:0]                    wb_row_sel;
   logic [      RowBits-1:0]                    wb_row_data;
   logic [        WbNum-1:0]                    wb_unacked;
+  logic [        WbNum-1:0]                    wb_gone;
+  logic [        WbNum-1:0]                    wb_clean;
   logic [        WbNum-1:0][LineAddrWidth-1:0] wb_line;
   logic [        WbNum-1:0]                    wb_req_pending;
   logic [        WbNum-1:0]                    wb_dat_ready;
   logic [        WbNum-1:0][     LineBits-1:0] wb_data;
+
+  // clean copies
+  logic                                        victim_wants;
+  logic                                        copy_block;
+  logic                                        copy_take;
+  logic [        WbIdW-1:0]                    copy_idx;
+  logic                                        copy_rd_req;
+  logic [        WbIdW-1:0]                    copy_rd_idx;
+  logic [     SetWidth-1:0]                    copy_rd_set;
+  logic [     WayWidth-1:0]                    copy_rd_way;
+  logic [  RowSelWidth-1:0]                    copy_rd_row;
+  logic                                        copy_rd_gnt;
+  logic [        WbNum-1:0]                    copy_pending;
+  logic [        WbNum-1:0][     WayWidth-1:0] copy_way;
 
   // fabric
   logic                                        mshr_req_sent_valid;
@@ -189,8 +241,9 @@ module adl_miss
   assign ack_valid = ack_valid_i;
   assign ack_id    = ack_i.id[WbIdW-1:0];
 
-  // misses also match the entry taken by a victim in this cycle, because a
-  // load can miss on the victim line in the cycle it is invalidated
+  // misses also match the entry taken by a victim or a clean copy in this cycle,
+  // because a load can miss on that line in the cycle a snoop or the victim engine
+  // invalidates it
   logic [WbNum-1:0]                    wb_match_valid;
   logic [WbNum-1:0][LineAddrWidth-1:0] wb_match_line;
 
@@ -200,6 +253,10 @@ module adl_miss
     if (wb_alloc_valid) begin
       wb_match_valid[wb_alloc_idx] = 1'b1;
       wb_match_line[wb_alloc_idx]  = wb_alloc_line;
+    end
+    if (copy_take) begin
+      wb_match_valid[copy_idx] = 1'b1;
+      wb_match_line[copy_idx]  = dr_clean_line_i;
     end
   end
 
@@ -226,8 +283,7 @@ module adl_miss
       .dr_miss_id_o    (dr_miss_id_o),
       .wb_unacked_i    (wb_match_valid),
       .wb_line_i       (wb_match_line),
-      .ack_valid_i     (ack_valid),
-      .ack_id_i        (ack_id),
+      .wb_gone_i       (wb_gone),
       .req_sent_valid_i(mshr_req_sent_valid),
       .req_sent_id_i   (mshr_req_id),
       .rsv_valid_i     (rsv_valid),
@@ -240,7 +296,8 @@ module adl_miss
       .snp_miss_line_i (snp_miss_line_i),
       .snp_mshr_hit_o  (snp_mshr_hit_o),
       .tx_abort_i      (tx_abort_i),
-      .tx_busy_o       (tx_busy_o),
+      .tx_busy_o       (mshr_tx_busy),
+      .mshr_txst_o     (mshr_txst),
       .mshr_valid_o    (mshr_valid),
       .mshr_line_o     (mshr_line),
       .mshr_req_ready_o(mshr_req_ready),
@@ -305,6 +362,7 @@ module adl_miss
       .mshr_rsv_way_i      (mshr_rsv_way),
       .mshr_store_i        (mshr_store),
       .mshr_txld_now_i     (mshr_txld_now),
+      .mshr_txst_i         (mshr_txst),
       .mshr_waiting_i      (mshr_waiting),
       .rsv_valid_o         (rsv_valid),
       .rsv_id_o            (rsv_id),
@@ -346,10 +404,24 @@ module adl_miss
       .wb_alloc_idx_i      (wb_alloc_idx),
       .wb_alloc_valid_o    (wb_alloc_valid),
       .wb_alloc_line_o     (wb_alloc_line),
+      .wb_alloc_clean_o    (wb_alloc_clean),
       .wb_row_valid_o      (wb_row_valid),
       .wb_row_idx_o        (wb_row_idx),
       .wb_row_sel_o        (wb_row_sel),
       .wb_row_data_o       (wb_row_data),
+      .wb_copy_pending_i   (copy_pending),
+      .wb_copy_way_i       (copy_way),
+      .wb_line_i           (wb_line),
+      .dr_clean_line_i     (dr_clean_line_i),
+      .dr_clean_way_i      (dr_clean_way_i),
+      .victim_wants_o      (victim_wants),
+      .copy_block_o        (copy_block),
+      .copy_rd_req_i       (copy_rd_req),
+      .copy_rd_idx_i       (copy_rd_idx),
+      .copy_rd_set_i       (copy_rd_set),
+      .copy_rd_way_i       (copy_rd_way),
+      .copy_rd_row_i       (copy_rd_row),
+      .copy_rd_gnt_o       (copy_rd_gnt),
       .victim_set_o        (victim_set_o),
       .victim_busy_ways_i  (victim_busy_ways_i),
       .comp_ack_valid_o    (comp_ack_valid_o),
@@ -377,10 +449,34 @@ module adl_miss
       .alloc_idx_o      (wb_alloc_idx),
       .alloc_valid_i    (wb_alloc_valid),
       .alloc_line_i     (wb_alloc_line),
+      .alloc_clean_i    (wb_alloc_clean),
       .row_valid_i      (wb_row_valid),
       .row_idx_i        (wb_row_idx),
       .row_sel_i        (wb_row_sel),
       .row_data_i       (wb_row_data),
+      .victim_wants_i   (victim_wants),
+      .copy_block_i     (copy_block),
+      .dr_clean_valid_i (dr_clean_valid_i),
+      .dr_clean_line_i  (dr_clean_line_i),
+      .dr_clean_way_i   (dr_clean_way_i),
+      .dr_clean_ready_o (dr_clean_ready_o),
+      .copy_take_o      (copy_take),
+      .copy_idx_o       (copy_idx),
+      .dr_d1_valid_i    (dr_d1_valid_i),
+      .dr_d1_line_i     (dr_d1_line_i),
+      .dr_clean_busy_o  (dr_clean_busy_o),
+      .copy_rd_req_o    (copy_rd_req),
+      .copy_rd_idx_o    (copy_rd_idx),
+      .copy_rd_set_o    (copy_rd_set),
+      .copy_rd_way_o    (copy_rd_way),
+      .copy_rd_row_o    (copy_rd_row),
+      .copy_rd_gnt_i    (copy_rd_gnt),
+      .copy_pending_o   (copy_pending),
+      .copy_way_o       (copy_way),
+      .clean_ack_valid_o(clean_ack_valid_o),
+      .clean_ack_set_o  (clean_ack_set_o),
+      .clean_ack_way_o  (clean_ack_way_o),
+      .tx_abort_i       (tx_abort_i),
       .req_sent_valid_i (wb_req_sent),
       .req_sent_idx_i   (wb_req_idx),
       .dat_sent_valid_i (wb_dat_sent),
@@ -388,7 +484,9 @@ module adl_miss
       .ack_valid_i      (ack_valid),
       .ack_id_i         (ack_id),
       .unacked_o        (wb_unacked),
+      .gone_o           (wb_gone),
       .line_o           (wb_line),
+      .clean_o          (wb_clean),
       .req_pending_o    (wb_req_pending),
       .dat_ready_o      (wb_dat_ready),
       .data_o           (wb_data),
@@ -419,6 +517,7 @@ module adl_miss
       .mshr_req_id_o   (mshr_req_id),
       .wb_req_pending_i(wb_req_pending),
       .wb_line_i       (wb_line),
+      .wb_clean_i      (wb_clean),
       .wb_req_sent_o   (wb_req_sent),
       .wb_req_idx_o    (wb_req_idx),
       .dat_valid_o     (dat_valid_o),
@@ -448,15 +547,21 @@ module adl_miss
     end
   end
 
-  // clean copies are not requested yet, so no clean acknowledge is sent
-  assign clean_ack_valid_o = 1'b0;
-  assign clean_ack_set_o   = '0;
-  assign clean_ack_way_o   = '0;
+  // the cycle of a capacity abort request still counts as busy, so a commit cannot
+  // start ahead of the abort it would otherwise hide
+  assign tx_busy_o = mshr_tx_busy || capacity_abort_o;
 
   // assertions
   a_ack_id_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !ack_valid_i || (ack_i.id < TxnIdWidth'(WbNum)));
+    !ack_valid_i || (int'(ack_i.id) < int'(WbNum)));
+
+  a_clean_from_d1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !dr_clean_valid_i || (dr_d1_valid_i && dr_d1_tx_i && (dr_clean_line_i == dr_d1_line_i)));
+
+  a_clean_not_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(dr_clean_valid_i && dr_clean_busy_o));
 
   a_load_bytes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ld_miss_valid_i || (ld_miss_i.be != '0));
@@ -471,6 +576,11 @@ module adl_miss
   a_tx_drain_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(dr_miss_valid_i && dr_miss_i.tx) || tx_active_i);
+
+  a_capacity_in_tx :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) capacity_abort_o |-> $past(
+      tx_active_i && !tx_abort_i
+  ));
 
   // per mshr id, from its request: fill seen, COMP_ACK sent, mshr_done raised
   logic [MshrNum-1:0] fill_seen_q;

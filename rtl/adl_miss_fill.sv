@@ -5,6 +5,7 @@ module adl_miss_fill
     parameter type fab_fill_t = adl_fab_fill_t,
     localparam int unsigned MshrNum = Cfg.MshrEntries,
     localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries),
+    localparam int unsigned WbNum = Cfg.WriteBackEntries,
     localparam int unsigned WbIdW = $clog2(Cfg.WriteBackEntries),
     localparam int unsigned FillNum = Cfg.FillBufferEntries
 ) (
@@ -30,6 +31,7 @@ module adl_miss_fill
     input  logic [ MshrNum-1:0][     WayWidth-1:0] mshr_rsv_way_i,
     input  logic [ MshrNum-1:0]                    mshr_store_i,
     input  logic [ MshrNum-1:0]                    mshr_txld_now_i,
+    input  logic [ MshrNum-1:0]                    mshr_txst_i,
     input  logic [ MshrNum-1:0]                    mshr_waiting_i,
     output logic                                   rsv_valid_o,
     output logic [ MshrIdW-1:0]                    rsv_id_o,
@@ -81,10 +83,26 @@ module adl_miss_fill
     input  logic [        WbIdW-1:0] wb_alloc_idx_i,
     output logic                     wb_alloc_valid_o,
     output logic [LineAddrWidth-1:0] wb_alloc_line_o,
+    output logic                     wb_alloc_clean_o,
     output logic                     wb_row_valid_o,
     output logic [        WbIdW-1:0] wb_row_idx_o,
     output logic [  RowSelWidth-1:0] wb_row_sel_o,
     output logic [      RowBits-1:0] wb_row_data_o,
+
+    // clean copies in the write-back buffer
+    input  logic [        WbNum-1:0]                    wb_copy_pending_i,
+    input  logic [        WbNum-1:0][     WayWidth-1:0] wb_copy_way_i,
+    input  logic [        WbNum-1:0][LineAddrWidth-1:0] wb_line_i,
+    input  logic [LineAddrWidth-1:0]                    dr_clean_line_i,
+    input  logic [     WayWidth-1:0]                    dr_clean_way_i,
+    output logic                                        victim_wants_o,
+    output logic                                        copy_block_o,
+    input  logic                                        copy_rd_req_i,
+    input  logic [        WbIdW-1:0]                    copy_rd_idx_i,
+    input  logic [     SetWidth-1:0]                    copy_rd_set_i,
+    input  logic [     WayWidth-1:0]                    copy_rd_way_i,
+    input  logic [  RowSelWidth-1:0]                    copy_rd_row_i,
+    output logic                                        copy_rd_gnt_o,
 
     // snoop unit
     output logic [SetWidth-1:0] victim_set_o,
@@ -159,8 +177,10 @@ module adl_miss_fill
   logic          [RowSelWidth-1:0]               row_q;
   logic          [      WbIdW-1:0]               wb_idx_q;
   logic                                          capture_q;
+  logic          [      WbIdW-1:0]               capture_idx_q;
   logic          [RowSelWidth-1:0]               capture_row_q;
   logic                                          capacity_q;
+  logic                                          error_abort_q;
 
   // arrival
   logic          [    FillIdW-1:0]               arrive_fb;
@@ -197,13 +217,26 @@ module adl_miss_fill
 
   assign choose_busy = (victim_set_o == choose_set) ? victim_busy_ways_i : '0;
 
+  // a way whose line has an unacknowledged clean copy is not a victim, because a second
+  // write-back entry of the line and a clean acknowledge to a new line must not happen
+  logic [NumWays-1:0] choose_copy;
+
+  always_comb begin
+    choose_copy = '0;
+    for (int k = 0; k < WbNum; k++) begin
+      if (wb_copy_pending_i[k] && (line_set(wb_line_i[k]) == choose_set)) begin
+        choose_copy[wb_copy_way_i[k]] = 1'b1;
+      end
+    end
+  end
+
   adl_miss_victim #(
       .Cfg(Cfg)
   ) u_victim (
       .start_way_i(choose_set[WayWidth-1:0]),
       .state_i    (line_state_i[choose_set]),
       .lru_i      (lru_state_i[choose_set]),
-      .excluded_i (choose_reserved | choose_busy),
+      .excluded_i (choose_reserved | choose_busy | choose_copy),
       .found_o    (choose_found),
       .way_o      (choose_way),
       .capacity_o (choose_capacity)
@@ -226,6 +259,7 @@ module adl_miss_fill
   adl_line_state_t                                  victim_state;
   logic                                             victim_busy;
   logic            [      NumWays-1:0]              victim_others;
+  logic            [      NumWays-1:0]              victim_copy;
   logic                                             evict_active;
   logic                                             evict_rechoose;
   logic                                             evict_valid;
@@ -261,32 +295,50 @@ module adl_miss_fill
         victim_others[mshr_rsv_way_i[m]] = 1'b1;
       end
     end
+    victim_copy = '0;
+    for (int k = 0; k < WbNum; k++) begin
+      if (wb_copy_pending_i[k] && (line_set(wb_line_i[k]) == victim_set)) begin
+        victim_copy[wb_copy_way_i[k]] = 1'b1;
+      end
+    end
   end
 
-  // the state is judged in the invalidate cycle, so a drain write that lands
-  // just before it turns the victim dirty and one in the same cycle is cancelled
+  // The state is judged in the invalidate cycle, so a drain write that lands
+  // just before it turns the victim dirty and one in the same cycle is cancelled.
+  // victim_hold stops the choice and the capacity request, not the eviction of a way
+  // chosen before it. The hold is raised from the snoop conflicts of the same cycle,
+  // which depend on the drain write an eviction cancels, so waiting here would close
+  // a loop. Such a victim holds neither W nor, in adl-base, R, or it is given up here.
   always_comb begin
     evict_active = victim_ready && (phase_q == VictimEvict);
     evict_valid = victim_state.mesi != MesiI;
     evict_rechoose = evict_active && !victim_upgrade &&
-                     (victim_others[victim_way] || victim_state.w ||
+                     (victim_others[victim_way] || victim_copy[victim_way] || victim_state.w ||
                       (victim_state.r && !Cfg.SigEnable));
     evict_dirty = !victim_upgrade && (victim_state.mesi == MesiM);
     evict_need_tag = evict_dirty || (!victim_upgrade && evict_valid && victim_state.r);
-    evict_go       = evict_active && !evict_rechoose && !victim_hold_i && !victim_busy &&
+    evict_go       = evict_active && !evict_rechoose && !victim_busy &&
                      (!evict_need_tag || fb_tag_read_q[victim_fb]) &&
                      (!evict_dirty || wb_free_avail_i);
     copy_active = victim_ready && (phase_q == VictimCopy);
     write_active = victim_ready && (phase_q == VictimWrite) && !victim_busy;
   end
 
-  assign data_row = evict_go ? '0 : row_q;
+  assign data_row  = evict_go ? '0 : row_q;
   assign data_last = fill_data_gnt_i && (data_row == RowSelWidth'(RowsPerLine - 1));
 
-  assign fill_data_req_o = evict_go || copy_active || write_active;
+  // clean-copy reads take the data port in cycles the victim engine leaves free
+  logic victim_port;
+  logic copy_port;
+
+  assign victim_port = evict_go || copy_active || write_active;
+  assign copy_port = copy_rd_req_i && !victim_port;
+  assign copy_rd_gnt_o = copy_port && fill_data_gnt_i;
+
+  assign fill_data_req_o = victim_port || copy_port;
   assign fill_data_we_o = evict_go ? !evict_dirty : write_active;
-  assign fill_data_way_o = victim_way;
-  assign fill_data_row_o = {victim_set, data_row};
+  assign fill_data_way_o = victim_port ? victim_way : copy_rd_way_i;
+  assign fill_data_row_o = victim_port ? {victim_set, data_row} : {copy_rd_set_i, copy_rd_row_i};
   assign victim_rows = fb_data_q[victim_fb];
   assign fill_data_wdata_o = victim_rows[data_row];
 
@@ -294,10 +346,12 @@ module adl_miss_fill
                               victim_state.r;
   assign sig_insert_line_o = victim_line;
 
+  // a dirty read-set victim leaves with WR_CLEAN, so the directory keeps this block
   assign wb_alloc_valid_o = evict_go && evict_dirty;
   assign wb_alloc_line_o = victim_line;
+  assign wb_alloc_clean_o = Cfg.SigEnable && victim_state.r;
   assign wb_row_valid_o = capture_q;
-  assign wb_row_idx_o = wb_idx_q;
+  assign wb_row_idx_o = capture_idx_q;
   assign wb_row_sel_o = capture_row_q;
   assign wb_row_data_o = fill_data_rdata_i;
 
@@ -307,11 +361,13 @@ module adl_miss_fill
       row_q         <= '0;
       wb_idx_q      <= '0;
       capture_q     <= 1'b0;
+      capture_idx_q <= '0;
       capture_row_q <= '0;
       capacity_q    <= 1'b0;
     end else begin
       capture_q <= fill_data_req_o && !fill_data_we_o && fill_data_gnt_i;
-      capture_row_q <= data_row;
+      capture_idx_q <= !victim_port ? copy_rd_idx_i : evict_go ? wb_alloc_idx_i : wb_idx_q;
+      capture_row_q <= victim_port ? data_row : copy_rd_row_i;
       capacity_q <= choose_any && !choose_found && choose_capacity && !victim_hold_i && !tx_abort_i;
       if (evict_go) begin
         phase_q <= evict_dirty ? VictimCopy : VictimWrite;
@@ -328,7 +384,7 @@ module adl_miss_fill
     end
   end
 
-  assign capacity_abort_o = capacity_q;
+  assign victim_wants_o = evict_active && evict_dirty;
 
   // tag engine: read the set, then write the tag once the rows are in
   logic [ FillNum-1:0] tag_mask;
@@ -367,7 +423,7 @@ module adl_miss_fill
   // block for the line. It shares the invalidate port with the victim engine.
   assign error_drop = tag_any && tag_error && mshr_upgrade_i[tag_mshr] &&
                       (line_state_i[tag_set][tag_way].mesi != MesiI);
-  assign error_inval = error_drop && !evict_go && !victim_hold_i;
+  assign error_inval = error_drop && !evict_go;
 
   assign install = (tag_any && tag_error && (!error_drop || error_inval)) ||
                    (fill_tag_wr_req_o && fill_tag_wr_gnt_i);
@@ -438,7 +494,30 @@ module adl_miss_fill
   assign mshr_done_id_o     = done_install ? tag_mshr : free_id_o;
   assign mshr_done_error_o  = !done_install && free_error;
   assign fill_error_event_o = free_error;
-  assign store_drop_event_o = free_error && mshr_store_i[free_id_o];
+  // stores emptied from the store buffer by an abort are no longer bound, so only stores
+  // still bound to the mshr count as dropped by the error
+  assign store_drop_event_o = free_error && mshr_store_i[free_id_o] && sb_mshr_wait_i[free_id_o];
+
+  // a fill error that drops a transactional store aborts like a capacity eviction
+  logic error_tx_store;
+
+  assign error_tx_store = free_error && mshr_txst_i[free_id_o];
+
+  // So does an errored upgrade that drops a read-set copy, except in the commit cycles,
+  // where the commit wins as it does over a capacity eviction.
+  logic error_read_set;
+
+  assign error_read_set = error_inval && line_state_i[tag_set][tag_way].r && !victim_hold_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_abort_q <= 1'b0;
+    end else begin
+      error_abort_q <= (error_tx_store || error_read_set) && !tx_abort_i;
+    end
+  end
+
+  assign capacity_abort_o = capacity_q || error_abort_q;
 
   // drains must not upgrade into a way chosen as a victim and not yet evicted
   always_comb begin
@@ -448,6 +527,18 @@ module adl_miss_fill
               dr_line_i
           )) && (fb_way_q[f] == dr_way_i)) begin
         dr_block_o = dr_upgrade_i;
+      end
+    end
+  end
+
+  // nor may a clean copy be taken of a way chosen as a victim and not yet evicted
+  always_comb begin
+    copy_block_o = 1'b0;
+    for (int f = 0; f < FillNum; f++) begin
+      if (fb_valid_q[f] && fb_chosen_q[f] && !fb_evicted_q[f] && (fb_set_q[f] == line_set(
+              dr_clean_line_i
+          )) && (fb_way_q[f] == dr_clean_way_i)) begin
+        copy_block_o = 1'b1;
       end
     end
   end
@@ -534,7 +625,7 @@ module adl_miss_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !fill_valid_i ||
     (mshr_valid_i[arrive_mshr] && mshr_req_sent_i[arrive_mshr] &&
-     (fill_i.id < TxnIdWidth'(MshrNum))));
+     (int'(fill_i.id) < int'(MshrNum))));
 
   a_fill_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -606,6 +697,82 @@ module adl_miss_fill
   a_engine_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(tag_any && victim_any) || !fb_older_q[victim_fb][tag_fb]);
+
+  // victims, holds and capacity requests
+  a_victim_unmarked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(evict_go && !victim_upgrade && evict_valid) ||
+    (!victim_state.w && (Cfg.SigEnable || !victim_state.r)));
+
+  a_victim_no_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !evict_go || !victim_copy[victim_way]);
+
+  a_hold_no_choice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(victim_hold_i && choose_do));
+
+  a_hold_no_capacity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) capacity_q |-> $past(
+      !victim_hold_i && !tx_abort_i
+  ));
+
+  a_error_abort_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) error_abort_q |-> $past(
+      error_tx_store || error_read_set
+  ));
+
+  a_error_abort_no_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) error_abort_q && !$past(
+      error_tx_store
+  ) |-> $past(
+      !victim_hold_i && !tx_abort_i
+  ));
+
+  a_no_r_at_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(fill_tag_wr_req_o && fill_tag_wr_r_o && tx_abort_i));
+
+  a_wr_clean_read_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(wb_alloc_valid_o && wb_alloc_clean_o) || (Cfg.SigEnable && victim_state.r));
+
+  a_copy_read_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !copy_port || !fill_data_we_o);
+
+  c_capacity_request :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) capacity_q);
+
+  c_capacity_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    choose_any && !choose_found && choose_capacity && victim_hold_i);
+
+  c_choice_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) choose_any && choose_found && victim_hold_i);
+
+  c_error_abort :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) error_abort_q);
+
+  c_error_read_set_abort :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) error_abort_q && $past(error_read_set));
+
+  c_error_read_set_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    error_inval && line_state_i[tag_set][tag_way].r && victim_hold_i);
+
+  c_rechoose_copy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) evict_rechoose && victim_copy[victim_way]);
+
+  c_read_set_victim :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) evict_go && evict_valid && victim_state.r);
+
+  c_dirty_read_set_victim :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_alloc_valid_o && wb_alloc_clean_o);
+
+  c_install_r :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_tag_wr_req_o && fill_tag_wr_gnt_i && fill_tag_wr_r_o);
+
+  c_copy_read_waits :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) copy_rd_req_i && victim_port);
 
   function automatic logic [FillNum-1:0] fb_mshr_match(input logic [MshrIdW-1:0] id);
     for (int f = 0; f < FillNum; f++) begin

@@ -6,8 +6,8 @@ module adl_miss_mshr
     localparam int unsigned MshrNum = Cfg.MshrEntries,
     localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries),
     localparam int unsigned WbNum = Cfg.WriteBackEntries,
-    localparam int unsigned WbIdW = $clog2(Cfg.WriteBackEntries),
-    localparam int unsigned PendIdW = $clog2(PendEntries)
+    localparam int unsigned PendIdW = $clog2(PendEntries),
+    localparam int unsigned OwnerW = (MshrIdW > PendIdW) ? MshrIdW : PendIdW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,7 +17,7 @@ module adl_miss_mshr
     input  logic [LineAddrWidth-1:0] ld_miss_line_i,
     input  logic                     ld_miss_tx_i,
     output logic                     ld_owner_pend_o,
-    output logic [      MshrIdW-1:0] ld_owner_idx_o,
+    output logic [       OwnerW-1:0] ld_owner_idx_o,
     output logic                     pend_room1_o,
     output logic                     pend_room2_o,
     output logic                     relink_valid_o,
@@ -34,8 +34,7 @@ module adl_miss_mshr
     // write-back buffer
     input logic [WbNum-1:0]                    wb_unacked_i,
     input logic [WbNum-1:0][LineAddrWidth-1:0] wb_line_i,
-    input logic                                ack_valid_i,
-    input logic [WbIdW-1:0]                    ack_id_i,
+    input logic [WbNum-1:0]                    wb_gone_i,
 
     // request issue
     input logic               req_sent_valid_i,
@@ -55,8 +54,9 @@ module adl_miss_mshr
     output logic                     snp_mshr_hit_o,
 
     // transactions
-    input  logic tx_abort_i,
+    input logic tx_abort_i,
     output logic tx_busy_o,
+    output logic [MshrNum-1:0] mshr_txst_o,
 
     // mshr state
     output logic [MshrNum-1:0]                    mshr_valid_o,
@@ -86,6 +86,17 @@ module adl_miss_mshr
     for (int i = 0; i < MshrNum; i++) begin
       if (vec[i]) highest_mshr = MshrIdW'(i);
     end
+  endfunction
+
+  // load owners name an mshr or a pending line, zero-extended to the wider index
+  function automatic logic [OwnerW-1:0] mshr_owner(input logic [MshrIdW-1:0] idx);
+    mshr_owner = '0;
+    mshr_owner[MshrIdW-1:0] = idx;
+  endfunction
+
+  function automatic logic [OwnerW-1:0] pend_owner(input logic [PendIdW-1:0] idx);
+    pend_owner = '0;
+    pend_owner[PendIdW-1:0] = idx;
   endfunction
 
   function automatic logic [PendIdW-1:0] lowest_pend(input logic [PendNum-1:0] vec);
@@ -131,7 +142,7 @@ module adl_miss_mshr
   logic [       PendNum-1:0]                    dr_hit_pend;
   logic [         WbNum-1:0]                    ld_hit_wb;
   logic [         WbNum-1:0]                    dr_hit_wb;
-  logic [         WbNum-1:0]                    ack_mask;
+  logic [         WbNum-1:0]                    gone_mask;
 
   always_comb begin
     for (int m = 0; m < MshrNum; m++) begin
@@ -146,7 +157,7 @@ module adl_miss_mshr
     for (int k = 0; k < WbNum; k++) begin
       ld_hit_wb[k] = wb_unacked_i[k] && (wb_line_i[k] == ld_miss_line_i);
       dr_hit_wb[k] = wb_unacked_i[k] && (wb_line_i[k] == dr_miss_i.line);
-      ack_mask[k]  = ack_valid_i && (ack_id_i == WbIdW'(k));
+      gone_mask[k] = wb_gone_i[k];
     end
   end
 
@@ -220,36 +231,36 @@ module adl_miss_mshr
     ld_enqueue      = 1'b0;
     ld_block        = 1'b0;
     ld_owner_pend_o = 1'b0;
-    ld_owner_idx_o  = ld_hit_idx;
+    ld_owner_idx_o  = mshr_owner(ld_hit_idx);
     if (|ld_hit_mshr && joinable_q[ld_hit_idx]) begin
       ld_join_mshr = ld_miss_valid_i;
     end else if (|ld_hit_pend) begin
       if (head_alloc && (ld_pend_idx == pend_head_q)) begin
         ld_join_mshr   = ld_miss_valid_i;
         ld_join_idx    = load_pick;
-        ld_owner_idx_o = load_pick;
+        ld_owner_idx_o = mshr_owner(load_pick);
       end else begin
         ld_join_pend    = ld_miss_valid_i;
         ld_owner_pend_o = 1'b1;
-        ld_owner_idx_o  = MshrIdW'(ld_pend_idx);
+        ld_owner_idx_o  = pend_owner(ld_pend_idx);
       end
     end else if (|ld_hit_mshr) begin
       // installed but not yet freed: wait for the next mshr of this line
       ld_enqueue      = ld_miss_valid_i;
       ld_block        = !(free_valid_i && (free_id_i == ld_hit_idx));
       ld_owner_pend_o = 1'b1;
-      ld_owner_idx_o  = MshrIdW'(pend_tail_q);
+      ld_owner_idx_o  = pend_owner(pend_tail_q);
     end else if (dr_alloc && (dr_miss_i.line == ld_miss_line_i)) begin
       ld_join_mshr   = ld_miss_valid_i;
       ld_join_idx    = dr_pick;
-      ld_owner_idx_o = dr_pick;
+      ld_owner_idx_o = mshr_owner(dr_pick);
     end else if ((pend_count_q == '0) && load_alloc_ok) begin
       ld_alloc       = ld_miss_valid_i;
-      ld_owner_idx_o = load_pick;
+      ld_owner_idx_o = mshr_owner(load_pick);
     end else begin
       ld_enqueue      = ld_miss_valid_i;
       ld_owner_pend_o = 1'b1;
-      ld_owner_idx_o  = MshrIdW'(pend_tail_q);
+      ld_owner_idx_o  = pend_owner(pend_tail_q);
     end
   end
 
@@ -274,7 +285,7 @@ module adl_miss_mshr
       wb_wait_q   <= '0;
     end else begin
       for (int m = 0; m < MshrNum; m++) begin
-        wb_wait_q[m] <= wb_wait_q[m] & ~ack_mask;
+        wb_wait_q[m] <= wb_wait_q[m] & ~gone_mask;
         if (tx_abort_i) begin
           txld_q[m] <= 1'b0;
           txst_q[m] <= 1'b0;
@@ -318,7 +329,7 @@ module adl_miss_mshr
           txld_q[m]      <= ld_join_mshr && (ld_join_idx == MshrIdW'(m)) && ld_tx;
           txst_q[m]      <= dr_miss_i.tx && !tx_abort_i;
           joinable_q[m]  <= 1'b1;
-          wb_wait_q[m]   <= dr_hit_wb & ~ack_mask;
+          wb_wait_q[m]   <= dr_hit_wb & ~gone_mask;
         end else if ((head_alloc || ld_alloc) && (load_pick == MshrIdW'(m))) begin
           valid_q[m] <= 1'b1;
           line_q[m] <= head_alloc ? pend_line_q[pend_head_q] : ld_miss_line_i;
@@ -332,7 +343,7 @@ module adl_miss_mshr
                             (ld_alloc && ld_tx);
           txst_q[m] <= 1'b0;
           joinable_q[m] <= 1'b1;
-          wb_wait_q[m] <= (head_alloc ? pend_wb_wait_q[pend_head_q] : ld_hit_wb) & ~ack_mask;
+          wb_wait_q[m] <= (head_alloc ? pend_wb_wait_q[pend_head_q] : ld_hit_wb) & ~gone_mask;
         end
       end
     end
@@ -352,7 +363,7 @@ module adl_miss_mshr
       pend_count_q    <= '0;
     end else begin
       for (int p = 0; p < PendNum; p++) begin
-        pend_wb_wait_q[p] <= pend_wb_wait_q[p] & ~ack_mask;
+        pend_wb_wait_q[p] <= pend_wb_wait_q[p] & ~gone_mask;
         if (tx_abort_i) begin
           pend_tx_q[p] <= 1'b0;
         end
@@ -371,7 +382,7 @@ module adl_miss_mshr
         pend_valid_q[pend_tail_q]    <= 1'b1;
         pend_line_q[pend_tail_q]     <= ld_miss_line_i;
         pend_tx_q[pend_tail_q]       <= ld_tx;
-        pend_wb_wait_q[pend_tail_q]  <= ld_hit_wb & ~ack_mask;
+        pend_wb_wait_q[pend_tail_q]  <= ld_hit_wb & ~gone_mask;
         pend_block_q[pend_tail_q]    <= ld_block;
         pend_block_id_q[pend_tail_q] <= ld_hit_idx;
         pend_tail_q                  <= pend_tail_q + 1'b1;
@@ -419,6 +430,7 @@ module adl_miss_mshr
   assign mshr_rsv_way_o   = rsv_way_q;
   assign mshr_store_o     = store_q;
   assign tx_busy_o        = |(valid_q & (txld_q | txst_q)) || |(pend_valid_q & pend_tx_q);
+  assign mshr_txst_o      = valid_q & txst_q;
 
   // assertions
   for (genvar i = 0; i < MshrNum; i++) begin : gen_unique
@@ -472,5 +484,20 @@ module adl_miss_mshr
   c_mshr_held_by_wb :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     |(valid_q & ~req_sent_q & ~mshr_req_ready_o));
+
+  // an abort leaves no transactional mark behind
+  a_marks_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      tx_abort_i
+  ) |-> (txld_q == '0) && (txst_q == '0) && (pend_tx_q == '0));
+
+  c_abort_load_mark :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tx_abort_i && |(valid_q & txld_q));
+
+  c_abort_store_mark :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tx_abort_i && |(valid_q & txst_q));
+
+  c_abort_pending_mark :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tx_abort_i && |(pend_valid_q & pend_tx_q));
 
 endmodule

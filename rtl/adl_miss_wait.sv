@@ -7,7 +7,8 @@ module adl_miss_wait
     localparam int unsigned MshrNum = Cfg.MshrEntries,
     localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries),
     localparam int unsigned FillNum = Cfg.FillBufferEntries,
-    localparam int unsigned PendIdW = $clog2(PendEntries)
+    localparam int unsigned PendIdW = $clog2(PendEntries),
+    localparam int unsigned OwnerW = (MshrIdW > PendIdW) ? MshrIdW : PendIdW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,7 +20,7 @@ module adl_miss_wait
     input  logic [    DwBytes-1:0] ld_miss_overlay_mask_i,
     input  logic [     DwBits-1:0] ld_miss_overlay_data_i,
     input  logic                   ld_owner_pend_i,
-    input  logic [    MshrIdW-1:0] ld_owner_idx_i,
+    input  logic [     OwnerW-1:0] ld_owner_idx_i,
     output logic                   room1_o,
     output logic                   room2_o,
 
@@ -54,6 +55,11 @@ module adl_miss_wait
     end
   endfunction
 
+  function automatic logic [OwnerW-1:0] mshr_owner(input logic [MshrIdW-1:0] idx);
+    mshr_owner = '0;
+    mshr_owner[MshrIdW-1:0] = idx;
+  endfunction
+
   function automatic logic [OverlayIdW-1:0] lowest_overlay(input logic [OverlayNum-1:0] vec);
     lowest_overlay = '0;
     for (int i = OverlayNum - 1; i >= 0; i--) begin
@@ -64,7 +70,7 @@ module adl_miss_wait
   // load-wait pool
   logic      [   PoolNum-1:0]                  pool_valid_q;
   logic      [   PoolNum-1:0]                  pool_pend_q;
-  logic      [   PoolNum-1:0][    MshrIdW-1:0] pool_owner_q;
+  logic      [   PoolNum-1:0][     OwnerW-1:0] pool_owner_q;
   logic      [   PoolNum-1:0][LoadIdWidth-1:0] pool_id_q;
   logic      [   PoolNum-1:0][ DwSelWidth-1:0] pool_dw_q;
   logic      [   PoolNum-1:0]                  pool_has_overlay_q;
@@ -119,13 +125,13 @@ module adl_miss_wait
 
   always_comb begin
     for (int i = 0; i < PoolNum; i++) begin
-      candidate[i] = pool_valid_q[i] && !pool_pend_q[i] && mshr_ready[pool_owner_q[i]];
+      candidate[i] = pool_valid_q[i] && !pool_pend_q[i] && mshr_ready[pool_owner_q[i][MshrIdW-1:0]];
     end
   end
 
   assign answer_idx     = lowest_pool(candidate);
   assign answer         = |candidate && (!rsp_valid_q || fill_rsp_ready_i);
-  assign answer_fb      = mshr_fb[pool_owner_q[answer_idx]];
+  assign answer_fb      = mshr_fb[pool_owner_q[answer_idx][MshrIdW-1:0]];
   assign answer_line    = fb_data_i[answer_fb];
   assign answer_words   = answer_line;
   assign answer_dw      = answer_words[pool_dw_q[answer_idx]];
@@ -163,7 +169,7 @@ module adl_miss_wait
           if (pool_valid_q[i] && pool_pend_q[i] &&
               (pool_owner_q[i][PendIdW-1:0] == relink_pend_i)) begin
             pool_pend_q[i]  <= 1'b0;
-            pool_owner_q[i] <= relink_mshr_i;
+            pool_owner_q[i] <= mshr_owner(relink_mshr_i);
           end
         end
       end
@@ -225,7 +231,7 @@ module adl_miss_wait
     mshr_waiting_o = '0;
     for (int i = 0; i < PoolNum; i++) begin
       if (pool_valid_q[i] && !pool_pend_q[i]) begin
-        mshr_waiting_o[pool_owner_q[i]] = 1'b1;
+        mshr_waiting_o[pool_owner_q[i][MshrIdW-1:0]] = 1'b1;
       end
     end
   end

@@ -49,6 +49,12 @@ module fv_miss
     input logic                          fill_rsp_ready_i,
     input logic            [MshrNum-1:0] sb_mshr_wait_i,
 
+    input logic                     dr_d1_valid_i,
+    input logic [LineAddrWidth-1:0] dr_d1_line_i,
+    input logic                     dr_d1_tx_i,
+    input logic                     dr_clean_valid_i,
+    input logic [     WayWidth-1:0] dr_clean_way_i,
+
     input logic                             fill_tag_rd_gnt_i,
     input logic [NumWays-1:0][TagWidth-1:0] fill_tag_rd_tags_i,
     input logic                             fill_tag_wr_gnt_i,
@@ -122,6 +128,8 @@ module fv_miss
   logic                                   fill_error_event;
   logic                                   store_drop_event;
   logic          [         MshrBusyW-1:0] mshr_busy;
+  logic                                   dr_clean_busy;
+  logic                                   dr_clean_ready;
 
   adl_miss #(
       .Cfg(Cfg)
@@ -159,6 +167,14 @@ module fv_miss
       .mshr_done_id_o      (mshr_done_id),
       .mshr_done_error_o   (mshr_done_error),
       .sb_mshr_wait_i      (sb_mshr_wait_i),
+      .dr_d1_valid_i       (dr_d1_valid_i),
+      .dr_d1_line_i        (dr_d1_line_i),
+      .dr_d1_tx_i          (dr_d1_tx_i),
+      .dr_clean_busy_o     (dr_clean_busy),
+      .dr_clean_valid_i    (dr_clean_valid_i),
+      .dr_clean_line_i     (dr_d1_line_i),
+      .dr_clean_way_i      (dr_clean_way_i),
+      .dr_clean_ready_o    (dr_clean_ready),
       .fill_tag_rd_req_o   (fill_tag_rd_req),
       .fill_tag_rd_set_o   (fill_tag_rd_set),
       .fill_tag_rd_gnt_i   (fill_tag_rd_gnt_i),
@@ -351,6 +367,10 @@ module fv_miss
   fv_assume u_load_room (.cond_i(!ld_miss_valid_i || (ld_miss_room1 && ld_miss_i.be != '0)));
   fv_assume u_load_tx (.cond_i(!(ld_miss_valid_i && ld_miss_i.tx) || tx_active_i));
   fv_assume u_drain_tx (.cond_i(!(dr_miss_valid_i && dr_miss_i.tx) || tx_active_i));
+  fv_assume u_clean_d1 (
+      .cond_i(!dr_clean_valid_i ||
+              (dr_d1_valid_i && dr_d1_tx_i && tx_active_i && !dr_clean_busy && !dr_miss_valid_i))
+  );
   fv_assume u_snoop_beat (
       .cond_i((!snp_dat_valid_i || snp_dat_i.op == DatSnoop) &&
                                   (!snp_dat_wait_q ||
@@ -500,7 +520,9 @@ module fv_miss
                                   snp_wb_hold_i == '0 && sb_mshr_wait_i == '0 &&
                                   !snp_dat_valid_i)
     );
-    fv_assume u_no_transaction (.cond_i(!tx_active_i && !tx_abort_i && marked == '0));
+    fv_assume u_no_transaction (
+        .cond_i(!tx_active_i && !tx_abort_i && !dr_clean_valid_i && marked == '0)
+    );
     fv_assume u_no_store_miss (.cond_i(!dr_miss_valid_i));
     fv_assume u_home_credits (
         .cond_i(link_up_i &&
@@ -538,6 +560,10 @@ module fv_miss
                        done_q[m];
       end else if (held[m]) begin
         phase_bad[m] = !mshr_valid[m] || !mshr_sent[m] || !filled_q[m];
+      end else if (read_req && req.id == TxnIdWidth'(m)) begin
+        // the request sits in the REQ output register
+        phase_bad[m] = !mshr_valid[m] || !mshr_sent[m] || held[m] ||
+                       (filled_q[m] && !(acked_q[m] && done_q[m]));
       end else begin
         phase_bad[m] = (mshr_valid[m] && mshr_sent[m]) ||
                        (filled_q[m] && !(acked_q[m] && done_q[m]));
@@ -586,7 +612,7 @@ module fv_miss
       .rst_ni(rst_ni),
       .cond_i(fill_held_q == CountW'(u_dut.u_fabric.fill_out_q) &&
               CountW'(u_dut.u_fabric.fill_owed_q) + CountW'(u_dut.u_fabric.fill_out_q) +
-              CountW'(fb_count) == CountW'(FillNum))
+              CountW'(u_dut.u_fabric.fill_credit_q) + CountW'(fb_count) == CountW'(FillNum))
   );
 
   // reachability: a good and an errored fill completing, two fills at once,
@@ -623,6 +649,22 @@ module fv_miss
   fv_cover c_second_fill (
       .rst_ni(rst_ni),
       .cond_i(fill_valid_i && second_q[fill_id])
+  );
+
+  // clean copies: one acknowledged, one dropped by an abort; a capacity request
+  fv_cover c_clean_ack (
+      .rst_ni(rst_ni),
+      .cond_i(clean_ack_valid)
+  );
+
+  fv_cover c_copy_dropped (
+      .rst_ni(rst_ni),
+      .cond_i(u_dut.u_wb.drop_mask != '0)
+  );
+
+  fv_cover c_capacity_request (
+      .rst_ni(rst_ni),
+      .cond_i(capacity_abort)
   );
 
 endmodule

@@ -1,7 +1,36 @@
-module tb_miss;
+module tb_miss_bench
   import adl_pkg::*;
+#(
+    parameter string Name = "base",
+    parameter int unsigned MshrEntries = 8,
+    parameter int unsigned WriteBackEntries = 4,
+    parameter int unsigned FillBufferEntries = 2,
+    parameter int unsigned LoadWaitEntries = 32,
+    parameter int unsigned OverlayEntries = 4,
+    parameter bit SigEnable = 1'b0,
+    parameter int unsigned SeedOffset = 0
+) (
+    output logic done_o
+);
 
-  localparam adl_cfg_t Cfg = AdlBaseCfg;
+  localparam adl_cfg_t Cfg = '{
+      PaWidth: AdlBaseCfg.PaWidth,
+      Sets: AdlBaseCfg.Sets,
+      Ways: AdlBaseCfg.Ways,
+      LineBytes: AdlBaseCfg.LineBytes,
+      MshrEntries: MshrEntries,
+      LoadWaitEntries: LoadWaitEntries,
+      OverlayEntries: OverlayEntries,
+      StoreBufferEntries: AdlBaseCfg.StoreBufferEntries,
+      WriteBackEntries: WriteBackEntries,
+      FillBufferEntries: FillBufferEntries,
+      SnoopQueueEntries: AdlBaseCfg.SnoopQueueEntries,
+      MaxNesting: AdlBaseCfg.MaxNesting,
+      SigEnable: SigEnable,
+      SigBits: AdlBaseCfg.SigBits,
+      SigHashes: AdlBaseCfg.SigHashes,
+      LoadIdWidth: AdlBaseCfg.LoadIdWidth
+  };
   localparam int unsigned MshrNum = Cfg.MshrEntries;
   localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries);
   localparam int unsigned WbNum = Cfg.WriteBackEntries;
@@ -98,8 +127,17 @@ module tb_miss;
   logic                                                   comp_ack_ready;
   logic            [          SetWidth-1:0]               victim_set;
   logic            [           NumWays-1:0]               busy_drv;
+  logic                                                   dr_d1_valid;
+  line_t                                                  dr_d1_line;
+  logic                                                   dr_d1_tx;
+  logic                                                   dr_clean_busy;
+  logic                                                   dr_clean_valid;
+  line_t                                                  dr_clean_line;
+  logic            [          WayWidth-1:0]               dr_clean_way;
+  logic                                                   dr_clean_ready;
   logic                                                   tx_active;
   logic                                                   tx_abort;
+  logic                                                   tx_abort_req;
   logic                                                   victim_hold;
   logic                                                   tx_busy;
   logic                                                   capacity_abort;
@@ -153,6 +191,14 @@ module tb_miss;
       .mshr_done_id_o      (mshr_done_id),
       .mshr_done_error_o   (mshr_done_error),
       .sb_mshr_wait_i      (sb_mshr_wait),
+      .dr_d1_valid_i       (dr_d1_valid),
+      .dr_d1_line_i        (dr_d1_line),
+      .dr_d1_tx_i          (dr_d1_tx),
+      .dr_clean_busy_o     (dr_clean_busy),
+      .dr_clean_valid_i    (dr_clean_valid),
+      .dr_clean_line_i     (dr_clean_line),
+      .dr_clean_way_i      (dr_clean_way),
+      .dr_clean_ready_o    (dr_clean_ready),
       .fill_tag_rd_req_o   (fill_tag_rd_req),
       .fill_tag_rd_set_o   (fill_tag_rd_set),
       .fill_tag_rd_gnt_i   (fill_tag_rd_gnt),
@@ -205,6 +251,10 @@ module tb_miss;
       .mshr_busy_o         (mshr_busy)
   );
 
+  // transaction control as adl_txc drives it: a capacity request aborts an active
+  // transaction in the same cycle
+  assign tx_abort = tx_active && (tx_abort_req || capacity_abort);
+
   // test knobs
   int hn_latency;
   int hn_latency_jitter;
@@ -228,10 +278,11 @@ module tb_miss;
   bit hn_hold_acks;
   bit hn_hold_reqs;
   logic [NumWays-1:0] busy_force;
+  bit hold_force;
 
   // failure
   function automatic void fail(input string msg);
-    $display("[%0d] ERROR: %s", cycle, msg);
+    $display("[%s %0d] ERROR: %s", Name, cycle, msg);
     $fatal(1, "tb_miss failed");
   endfunction
 
@@ -305,19 +356,48 @@ module tb_miss;
     return lru;
   endfunction
 
-  // preload a line while the unit is idle
+  // preload a line while the unit is idle; a W line also records the value the home
+  // node keeps for it
   function automatic void preload(input line_t line, input int way, input adl_mesi_e mesi,
-                                  input data_t value);
+                                  input data_t value, input bit r = 1'b0, input bit w = 1'b0,
+                                  input data_t old_value = '0);
     int set = int'(line_set(line));
     tm_tag[set][way]        = line_tag(line);
     tm_state[set][way].mesi = mesi;
-    tm_state[set][way].r    = 1'b0;
-    tm_state[set][way].w    = 1'b0;
-    for (int r = 0; r < RowsPerLine; r++) begin
-      dm[way][set*RowsPerLine+r] = value[r*RowBits+:RowBits];
+    tm_state[set][way].r    = r;
+    tm_state[set][way].w    = w;
+    for (int row = 0; row < RowsPerLine; row++) begin
+      dm[way][set*RowsPerLine+row] = value[row*RowBits+:RowBits];
     end
     golden[line] = value;
     if (mesi != MesiM) hn_mem[line] = value;
+    if (w) begin
+      hn_mem[line]      = old_value;
+      tx_snapshot[line] = old_value;
+    end
+  endfunction
+
+  function automatic bit any_marked();
+    for (int s = 0; s < NumSets; s++) begin
+      for (int w = 0; w < NumWays; w++) begin
+        if ((tm_state[s][w].mesi != MesiI) && (tm_state[s][w].r || tm_state[s][w].w)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int find_store(input int serial);
+    foreach (store_buffer[i]) begin
+      if (store_buffer[i].serial == serial) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit copy_at(input int set, input int way);
+    foreach (wb_kind[l]) begin
+      if ((wb_kind[l] == 2) && (int'(line_set(l)) == set) && (copy_way_of[l] == way)) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // home node
@@ -377,6 +457,7 @@ module tb_miss;
     bit                     bound;
     int                     gen;
     bit                     tx;
+    int                     serial;
   } store_t;
 
   load_t                      load_queue        [      $];
@@ -388,7 +469,6 @@ module tb_miss;
   int                         loads_out;
   int                         overlays_out;
   bit                         load_issued_last;
-  int                         drain_slot;
   bit                         block_load;
   bit                         block_drain;
 
@@ -423,6 +503,42 @@ module tb_miss;
   int                         fill_cycle        [MshrNum];
   longint                     gap_sum;
   int                         gap_count;
+
+  // transactions, clean copies and the signature
+  int                         wb_kind           [ line_t];
+  int                         copy_way_of       [ line_t];
+  bit                         copy_sent         [ line_t];
+  int                         copy_ambig        [ line_t];
+  data_t                      tx_snapshot       [ line_t];
+  int                         tx_cmd;
+  int                         store_serial;
+  int                         drain_serial;
+  bit                         d1_sent;
+  bit                         d1_expect_busy;
+  bit                         clean_sent;
+  line_t                      clean_line;
+  int                         clean_way;
+  bit                         abort_now;
+  bit                         abort_block;
+  bit                         expect_error_abort;
+  bit                         marked_q1;
+  bit                         marked_q2;
+  bit                         hold_q1;
+  bit                         active_q1;
+  bit                         abort_q1;
+  bit                         snp_expect_valid;
+  adl_fab_dat_t               snp_expect;
+  int                         stat_aborts;
+  int                         stat_capacity_aborts;
+  int                         stat_error_aborts;
+  int                         stat_capacity_requests;
+  int                         stat_copies;
+  int                         stat_copy_drops;
+  int                         stat_clean_acks;
+  int                         stat_wr_cleans;
+  int                         stat_sig_inserts;
+  int                         stat_busy_cycles;
+  int                         stat_r_victims;
 
   function automatic bit chance(input int pct);
     return $urandom_range(99, 0) < pct;
@@ -467,19 +583,36 @@ module tb_miss;
     fill_count.delete();
     tx_mark.delete();
     wb_id_of.delete();
+    wb_kind.delete();
+    copy_way_of.delete();
+    copy_sent.delete();
+    copy_ambig.delete();
+    tx_snapshot.delete();
     load_queue.delete();
     store_queue.delete();
     store_buffer.delete();
     for (int i = 0; i < LoadIds; i++) ld_busy[i] = 1'b0;
-    loads_out        = 0;
-    overlays_out     = 0;
-    load_issued_last = 1'b0;
-    drain_slot       = -1;
-    block_load       = 1'b0;
-    block_drain      = 1'b0;
-    wb_reading       = 1'b0;
-    ack_offered      = 1'b0;
-    fabric_out       = 0;
+    loads_out              = 0;
+    overlays_out           = 0;
+    load_issued_last       = 1'b0;
+    drain_serial           = -1;
+    block_load             = 1'b0;
+    block_drain            = 1'b0;
+    wb_reading             = 1'b0;
+    ack_offered            = 1'b0;
+    fabric_out             = 0;
+    d1_sent                = 1'b0;
+    clean_sent             = 1'b0;
+    abort_now              = 1'b0;
+    abort_block            = 1'b0;
+    expect_error_abort     = 1'b0;
+    marked_q1              = 1'b0;
+    marked_q2              = 1'b0;
+    hold_q1                = 1'b0;
+    active_q1              = 1'b0;
+    abort_q1               = 1'b0;
+    snp_expect_valid       = 1'b0;
+    tx_cmd                 = 0;
     req_log.delete();
   endfunction
 
@@ -496,7 +629,8 @@ module tb_miss;
     if ((ovl >= int'(OverlayNum)) && ld_miss_room1) fail("room1 with a full overlay table");
     if (ld_miss_room2 && !ld_miss_room1) fail("room2 without room1");
 
-    if (snp_wb_hit != wb_expect.exists(snp_miss_line)) begin
+    // a clean copy caught by an abort is dropped or kept depending on a REQ still in flight
+    if (!copy_ambig.exists(snp_miss_line) && (snp_wb_hit != wb_expect.exists(snp_miss_line))) begin
       fail($sformatf(
            "snp_wb_hit %0b for line %h, expected %0b",
            snp_wb_hit,
@@ -519,8 +653,23 @@ module tb_miss;
     if (wb_reading && snp_wb_rd_ready) begin
       if (snp_wb_rd_data != wb_read_data) fail("write-back entry read for a snoop");
     end
-    if (victim_hold && victim_inval_valid) fail("victim invalidated while victim choice is held");
-    if (clean_ack_valid || sig_insert_valid) fail("clean acknowledge or signature insert");
+    if (victim_hold && dut.u_fill.rsv_valid_o) fail("victim chosen while victim choice is held");
+
+    // capacity requests: a fill error under a live transactional store, or a fill whose
+    // choosable ways all hold read- or write-set lines (in the cycle before)
+    if (expect_error_abort && !capacity_abort) begin
+      fail("fill error under a transactional store or a read-set copy raised no capacity abort");
+    end
+    if (capacity_abort && !expect_error_abort) begin
+      if (!marked_q2) fail("capacity abort with no read- or write-set line");
+      if (hold_q1) fail("capacity abort requested while victim choice was held");
+    end
+    if (capacity_abort && expect_error_abort) stat_error_aborts++;
+    if (capacity_abort && (!active_q1 || abort_q1)) begin
+      fail("capacity abort requested outside a transaction or after its abort");
+    end
+    if (capacity_abort) stat_capacity_requests++;
+    expect_error_abort = 1'b0;
 
     // COMP_ACK is a valid/ready handshake towards the snoop unit
     if (ack_offered && (!comp_ack_valid || comp_ack_id != ack_offered_id)) begin
@@ -553,18 +702,47 @@ module tb_miss;
       end
     end
     if (fill_data_req && fill_data_we && busy_drv[fill_data_way]) fail("write to a busy way");
+    // outside victim_set the data port only reads the line of a clean copy
     if (fill_data_req && (fill_data_row[DataMacroAddrWidth-1:RowSelWidth] != victim_set)) begin
-      fail("fill row outside victim_set");
+      if (fill_data_we || !copy_at(
+              int'(fill_data_row[DataMacroAddrWidth-1:RowSelWidth]), int'(fill_data_way)
+          )) begin
+        fail("fill row outside victim_set");
+      end
     end
+    hold_q1   = victim_hold;
+    active_q1 = tx_active;
+    abort_q1  = tx_abort;
   endfunction
 
   // home node receive side
   function automatic void hn_receive();
     int id;
+    int kind;
+    line_t line;
+    line_t keys[$];
+    abort_now   = tx_abort;
+    abort_block = tx_abort;
     if (tx_abort) begin
+      // the stores of the transaction vanish and later loads are plain
+      stat_aborts++;
+      if (capacity_abort) stat_capacity_aborts++;
       tx_mark.delete();
-      foreach (store_buffer[i]) store_buffer[i].tx = 1'b0;
+      for (int i = store_buffer.size() - 1; i >= 0; i--) begin
+        if (store_buffer[i].tx) store_buffer.delete(i);
+      end
+      for (int i = store_queue.size() - 1; i >= 0; i--) begin
+        if (store_queue[i].tx) store_queue.delete(i);
+      end
+      foreach (load_queue[i]) load_queue[i].tx = 1'b0;
+      if (find_store(drain_serial) < 0) drain_serial = -1;
+      clean_sent = 1'b0;
+      // a clean copy is dropped unless its WR_CLEAN is already in the REQ register
+      foreach (wb_kind[l]) begin
+        if ((wb_kind[l] == 2) && !copy_sent[l]) copy_ambig[l] = cycle;
+      end
     end
+
     if (req_valid) begin
       if (hn_req_credits == 0) fail("REQ without a credit");
       hn_req_credits--;
@@ -573,6 +751,7 @@ module tb_miss;
         ReqRdShared, ReqRdUnique: begin
           id = int'(req.id);
           if (id >= int'(MshrNum)) fail("read id outside the mshrs");
+          if (!dut.u_mshr.req_sent_q[id]) fail("REQ not driven from the output register");
           if (hn_id_busy[id]) fail($sformatf("read id %0d reused before COMP_ACK", id));
           if (wb_expect.exists(req.addr)) fail("read sent while a write-back of the line waits");
           for (int m = 0; m < MshrNum; m++) begin
@@ -613,27 +792,52 @@ module tb_miss;
               '{id: MshrIdW'(id), line: req.addr, unique_req: req.op == ReqRdUnique,
               ready: cycle + hn_latency + int'($urandom_range(hn_latency_jitter, 0))});
         end
-        ReqWrBack: begin
+        ReqWrBack, ReqWrClean: begin
           id = int'(req.id);
           if (id >= int'(WbNum)) fail("write-back id outside the buffer");
+          if (!dut.u_wb.req_q[id]) fail("write-back REQ not driven from the output register");
           if (hn_wb_req[id]) fail("write-back id reused before WB_ACK");
-          if (!wb_expect.exists(req.addr)) fail("WR_BACK for a line that was not evicted dirty");
+          if (!wb_expect.exists(req.addr)) fail("write-back REQ for a line with no entry");
+          kind = wb_kind[req.addr];
+          if ((req.op == ReqWrBack) != (kind == 0)) begin
+            fail($sformatf("write-back of kind %0d sent as %s", kind, req.op.name()));
+          end
+          if (kind == 2) copy_sent[req.addr] = 1'b1;
+          if (req.op == ReqWrClean) stat_wr_cleans++;
           hn_wb_req[id]      = 1'b1;
           hn_wb_line[id]     = req.addr;
           wb_id_of[req.addr] = id;
           stat_writebacks++;
         end
-        default: fail("unexpected WR_CLEAN");
+        default: fail("unknown REQ");
       endcase
     end
 
+    // copies caught by an abort one cycle ago: no WR_CLEAN now means dropped
+    foreach (copy_ambig[l]) keys.push_back(l);
+    foreach (keys[i]) begin
+      if (copy_ambig[keys[i]] < cycle) begin
+        if (!copy_sent[keys[i]]) begin
+          wb_expect.delete(keys[i]);
+          wb_kind.delete(keys[i]);
+          copy_way_of.delete(keys[i]);
+          copy_sent.delete(keys[i]);
+          stat_copy_drops++;
+        end
+        copy_ambig.delete(keys[i]);
+      end
+    end
+
+    // snoop beats leave from the DAT register in the cycle after they were taken
     if (dat_valid) begin
       if (dat.op == DatWriteBack) begin
         id = int'(dat.id);
+        if (snp_expect_valid) fail("write-back beat sent ahead of an accepted snoop beat");
+        if (!dut.u_wb.dat_q[id]) fail("write-back beat not driven from the output register");
         if (hn_dwb_credits == 0) fail("write-back data without a credit");
         hn_dwb_credits--;
         hn_dwb_credits_q.push_back(cycle + int'($urandom_range(hn_credit_delay, 1)));
-        if (!hn_wb_req[id]) fail("write-back data before its WR_BACK");
+        if (!hn_wb_req[id]) fail("write-back data before its REQ");
         if (hn_wb_dat[id]) fail("second data beat for a write-back");
         if (dat.data != golden_get(hn_wb_line[id])) fail("write-back data differs from the line");
         hn_wb_dat[id]   = 1'b1;
@@ -643,12 +847,14 @@ module tb_miss;
         if (hn_dsnp_credits == 0) fail("snoop data without a credit");
         hn_dsnp_credits--;
         hn_dsnp_credits_q.push_back(cycle + int'($urandom_range(hn_credit_delay, 1)));
-        if (!snp_dat_valid || !snp_dat_ready || (dat != snp_beat)) fail("snoop beat mismatch");
+        if (!snp_expect_valid || (dat != snp_expect)) fail("snoop beat mismatch");
         stat_snoop_beats++;
       end
-    end else if (snp_dat_valid && snp_dat_ready) begin
+    end else if (snp_expect_valid) begin
       fail("accepted snoop beat not sent");
     end
+    snp_expect_valid = snp_dat_valid && snp_dat_ready;
+    snp_expect       = snp_dat;
 
     if (comp_ack_valid && comp_ack_ready) begin
       id = int'(comp_ack_id);
@@ -672,12 +878,31 @@ module tb_miss;
       hn_id_gen[id]++;
     end
 
+    // the WB_ACK of a clean copy turns the line from M to E in the same cycle
     if (ack_valid) begin
-      id = int'(ack.id);
-      wb_expect.delete(hn_wb_line[id]);
-      wb_id_of.delete(hn_wb_line[id]);
+      id   = int'(ack.id);
+      line = hn_wb_line[id];
+      kind = wb_kind.exists(line) ? wb_kind[line] : -1;
+      if (clean_ack_valid != (kind == 2)) fail("clean_ack_valid does not follow a clean-copy WB_ACK");
+      if (kind == 2) begin
+        if ((int'(clean_ack_set) != int'(line_set(line))) ||
+            (int'(clean_ack_way) != copy_way_of[line])) begin
+          fail("clean acknowledge names another line");
+        end
+        if (tm_state[clean_ack_set][clean_ack_way].mesi == MesiM) begin
+          tm_state[clean_ack_set][clean_ack_way].mesi = MesiE;
+        end
+        stat_clean_acks++;
+      end
+      wb_expect.delete(line);
+      wb_id_of.delete(line);
+      wb_kind.delete(line);
+      copy_way_of.delete(line);
+      copy_sent.delete(line);
       hn_wb_req[id] = 1'b0;
       hn_wb_dat[id] = 1'b0;
+    end else if (clean_ack_valid) begin
+      fail("clean acknowledge without a WB_ACK");
     end
 
     if (fill_credit) hn_fill_credits++;
@@ -694,6 +919,8 @@ module tb_miss;
     data_t line_value;
     logic [DwBits-1:0] expect_data;
     bit had_store;
+    bit had_tx_store;
+    int slot;
     if (fill_rsp_valid && fill_rsp_ready) begin
       if (!ld_busy[fill_rsp.id]) fail($sformatf("answer for idle load id %0d", fill_rsp.id));
       info = ld_info[fill_rsp.id];
@@ -716,29 +943,54 @@ module tb_miss;
       if (info.mask != '0) overlays_out--;
     end
 
+    // a d1 line with an unacknowledged write-back entry cancels the drain
+    if (d1_sent) begin
+      if (dr_clean_busy != d1_expect_busy) begin
+        fail($sformatf("dr_clean_busy %0b, expected %0b", dr_clean_busy, d1_expect_busy));
+      end
+      if (d1_expect_busy) stat_busy_cycles++;
+      d1_sent = 1'b0;
+    end
+
+    // a clean copy taken in an abort cycle is dropped with the abort
+    if (clean_sent) begin
+      if (dr_clean_ready && !abort_now) begin
+        wb_expect[clean_line]   = 1'b1;
+        wb_kind[clean_line]     = 2;
+        copy_way_of[clean_line] = clean_way;
+        copy_sent[clean_line]   = 1'b0;
+        stat_copies++;
+      end
+      clean_sent = 1'b0;
+    end
+
     // a drain that joins in the install cycle is released by that completion below
-    if (dr_miss_valid) begin
+    slot = find_store(drain_serial);
+    if (dr_miss_valid && (slot >= 0)) begin
       if (dr_miss_ready) begin
         if (mshr_done_valid && (mshr_done_id == dr_miss_id) && mshr_done_error) begin
           fail("drain joined an mshr that fails in the same cycle");
         end
-        store_buffer[drain_slot].waiting = 1'b1;
-        store_buffer[drain_slot].bound   = 1'b1;
-        store_buffer[drain_slot].id      = int'(dr_miss_id);
-        store_buffer[drain_slot].gen     = hn_id_gen[dr_miss_id];
+        store_buffer[slot].waiting = 1'b1;
+        store_buffer[slot].bound   = 1'b1;
+        store_buffer[slot].id      = int'(dr_miss_id);
+        store_buffer[slot].gen     = hn_id_gen[dr_miss_id];
         if (dr_miss.upgrade) stat_upgrades++;
       end else begin
-        store_buffer[drain_slot].bound = 1'b0;
+        store_buffer[slot].bound = 1'b0;
       end
     end
+    drain_serial = -1;
 
     if (mshr_done_valid) begin
       if (mshr_done_error != hn_id_error[mshr_done_id]) fail("mshr_done error flag");
       if (fill_error_event != mshr_done_error) fail("fill_error_event");
-      had_store = 1'b0;
+      had_store    = 1'b0;
+      had_tx_store = 1'b0;
       for (int i = store_buffer.size() - 1; i >= 0; i--) begin
         if (store_buffer[i].waiting && (store_buffer[i].id == int'(mshr_done_id))) begin
           had_store = 1'b1;
+          had_tx_store |= store_buffer[i].tx;
           if (mshr_done_error) begin
             store_buffer.delete(i);
             stat_drops++;
@@ -748,6 +1000,7 @@ module tb_miss;
         end
       end
       if (store_drop_event != (mshr_done_error && had_store)) fail("store_drop_event");
+      if (mshr_done_error && had_tx_store) expect_error_abort = 1'b1;
     end else if (fill_error_event || store_drop_event) begin
       fail("event without mshr_done");
     end
@@ -759,23 +1012,54 @@ module tb_miss;
     int set;
     int way;
     int id;
+    bit error_drop;
+    bit expect_r;
     line_t victim_line;
+    adl_line_state_t victim_state;
     for (int s = 0; s < NumSets; s++) begin
       for (int w = 0; w < NumWays; w++) tm_touched[s][w] = 1'b0;
     end
     block_load  = 1'b0;
     block_drain = 1'b0;
 
+    // Victims never hold W, nor R in the base build, nor an unacknowledged clean copy.
+    // The same port drops the S copy of an errored upgrade, which may hold R. Losing R
+    // that way aborts the transaction, unless the commit or an abort takes the cycle.
     if (victim_inval_valid) begin
-      set = int'(victim_inval_set);
-      way = int'(victim_inval_way);
-      if (tm_state[set][way].mesi == MesiM) begin
-        victim_line = {tm_tag[set][way], victim_inval_set};
-        wb_expect[victim_line] = 1'b1;
+      set          = int'(victim_inval_set);
+      way          = int'(victim_inval_way);
+      victim_line  = {tm_tag[set][way], victim_inval_set};
+      victim_state = tm_state[set][way];
+      error_drop   = 1'b0;
+      for (int m = 0; m < MshrNum; m++) begin
+        error_drop |= hn_id_busy[m] && hn_id_filled[m] && hn_id_error[m] &&
+                      (hn_id_line[m] == victim_line);
       end
-      if (tm_state[set][way].mesi == MesiI) fail("invalidate of an invalid way");
+      if (victim_state.mesi == MesiI) fail("invalidate of an invalid way");
+      if (!error_drop) begin
+        if (victim_state.w) fail("a write-set line was chosen as a victim");
+        if (victim_state.r && !SigEnable) fail("a read-set line was evicted in the base build");
+        if (copy_at(set, way)) fail("a line with an unacknowledged clean copy was evicted");
+        if (victim_state.r) stat_r_victims++;
+      end else if (victim_state.r && tx_active && !victim_hold && !abort_now) begin
+        expect_error_abort = 1'b1;
+      end
+      if (sig_insert_valid != (SigEnable && !error_drop && victim_state.r)) begin
+        fail("signature insert does not match the eviction of a read-set line");
+      end
+      if (sig_insert_valid) begin
+        if (sig_insert_line != victim_line) fail("signature insert names another line");
+        stat_sig_inserts++;
+      end
+      if (victim_state.mesi == MesiM) begin
+        if (wb_expect.exists(victim_line)) fail("second write-back entry for one line");
+        wb_expect[victim_line] = 1'b1;
+        wb_kind[victim_line]   = (SigEnable && victim_state.r) ? 1 : 0;
+      end
       tm_state[set][way]   = '{mesi: MesiI, r: 1'b0, w: 1'b0};
       tm_touched[set][way] = 1'b1;
+    end else if (sig_insert_valid) begin
+      fail("signature insert without an eviction");
     end
 
     if (fill_data_req && fill_data_gnt) begin
@@ -801,6 +1085,8 @@ module tb_miss;
       block_drain = 1'b1;
     end
 
+    // R is set by a transactional load that joined and kept its mark, or kept from the
+    // S copy an upgrade overwrites, and never in an abort cycle
     if (fill_tag_wr_req && fill_tag_wr_gnt) begin
       set = int'(fill_tag_wr_set);
       way = int'(fill_tag_wr_way);
@@ -814,8 +1100,10 @@ module tb_miss;
           fail("line installed twice in a set");
         end
       end
-      if (fill_tag_wr_r != tx_mark.exists({fill_tag_wr_tag, fill_tag_wr_set})) begin
-        fail("r bit of the install differs from the waiting transactional loads");
+      expect_r = !abort_now && (tx_mark.exists({fill_tag_wr_tag, fill_tag_wr_set}) ||
+                                ((tm_state[set][way].mesi != MesiI) && tm_state[set][way].r));
+      if (fill_tag_wr_r != expect_r) begin
+        fail($sformatf("r bit of the install is %0b, expected %0b", fill_tag_wr_r, expect_r));
       end
       tx_mark.delete({fill_tag_wr_tag, fill_tag_wr_set});
       id = -1;
@@ -839,6 +1127,29 @@ module tb_miss;
       block_load           = 1'b1;
       block_drain          = 1'b1;
       stat_fills++;
+    end
+
+    // the abort edge: W lines become invalid and return to the value the home node holds,
+    // and R and W clear
+    if (abort_now) begin
+      for (int s = 0; s < NumSets; s++) begin
+        for (int w = 0; w < NumWays; w++) begin
+          if ((tm_state[s][w].mesi != MesiI) && tm_state[s][w].w) begin
+            victim_line = {tm_tag[s][w], SetWidth'(s)};
+            if (!tx_snapshot.exists(victim_line)) fail("write-set line without a snapshot");
+            if (hn_get(victim_line) != tx_snapshot[victim_line]) begin
+              fail($sformatf("home node lost the value of line %h from before the transaction",
+                             victim_line));
+            end
+            golden[victim_line] = tx_snapshot[victim_line];
+            tm_state[s][w].mesi = MesiI;
+            tm_touched[s][w]    = 1'b1;
+          end
+          tm_state[s][w].r = 1'b0;
+          tm_state[s][w].w = 1'b0;
+        end
+      end
+      tx_snapshot.delete();
     end
   endfunction
 
@@ -917,15 +1228,19 @@ module tb_miss;
   // pipe send side: loads and drains see the state of the next cycle
   function automatic void pipe_send();
     load_t info;
+    store_t entry;
     int    way;
     int    id;
     int    set;
     int    row;
+    int    slot;
     bit    can_load;
     data_t value;
-    ld_miss_valid <= 1'b0;
-    dr_miss_valid <= 1'b0;
-    drain_slot = -1;
+    ld_miss_valid  <= 1'b0;
+    dr_miss_valid  <= 1'b0;
+    dr_d1_valid    <= 1'b0;
+    dr_d1_tx       <= 1'b0;
+    dr_clean_valid <= 1'b0;
 
     while ((store_queue.size() > 0) && (store_buffer.size() < StoreSlots)) begin
       store_buffer.push_back(store_queue.pop_front());
@@ -941,6 +1256,7 @@ module tb_miss;
         value = dm_line(int'(line_set(info.line)), way);
         if (value != golden_get(info.line)) fail($sformatf("hit data of line %h", info.line));
         tm_lru[line_set(info.line)] = plru_touch(tm_lru[line_set(info.line)], way);
+        if (info.tx) tm_state[line_set(info.line)][way].r = 1'b1;
         stat_hits++;
       end else begin
         id = -1;
@@ -970,41 +1286,61 @@ module tb_miss;
     end
 
     // a random entry that is not waiting, so one that keeps being turned away does not
-    // block the others
-    if (!block_drain && chance(drain_pct)) begin
+    // block the others; no drain follows an abort edge directly
+    slot = -1;
+    if (!block_drain && !abort_block && chance(drain_pct)) begin
       int candidates[$];
       foreach (store_buffer[i]) begin
         if (!store_buffer[i].waiting) candidates.push_back(i);
       end
-      if (candidates.size() > 0) drain_slot = candidates[$urandom_range(candidates.size()-1, 0)];
+      if (candidates.size() > 0) slot = candidates[$urandom_range(candidates.size()-1, 0)];
     end
-    if (drain_slot >= 0) begin
-      set = int'(line_set(store_buffer[drain_slot].line));
-      way = tm_find(store_buffer[drain_slot].line);
-      if ((way >= 0) && tm_touched[set][way]) begin
-        drain_slot = -1;
-      end else if ((way >= 0) && (tm_state[set][way].mesi inside {MesiE, MesiM})) begin
-        row   = set * RowsPerLine + int'(store_buffer[drain_slot].row);
-        value = golden_get(store_buffer[drain_slot].line);
-        for (int b = 0; b < RowBytes; b++) begin
-          if (store_buffer[drain_slot].mask[b]) begin
-            dm[way][row][b*8+:8] = store_buffer[drain_slot].data[b*8+:8];
-            value[int'(store_buffer[drain_slot].row)*RowBits+b*8+:8] =
-                store_buffer[drain_slot].data[b*8+:8];
+    if (slot >= 0) begin
+      entry = store_buffer[slot];
+      set   = int'(line_set(entry.line));
+      way   = tm_find(entry.line);
+      if (!((way >= 0) && tm_touched[set][way])) begin
+        dr_d1_valid <= 1'b1;
+        dr_d1_line  <= entry.line;
+        dr_d1_tx    <= entry.tx;
+        d1_sent        = 1'b1;
+        d1_expect_busy = wb_expect.exists(entry.line);
+        if (d1_expect_busy) begin
+          store_buffer[slot].bound = 1'b0;
+        end else if ((way >= 0) && (tm_state[set][way].mesi == MesiM) && entry.tx &&
+                     !tm_state[set][way].w) begin
+          // a transactional store to a dirty line first asks for a clean copy
+          dr_clean_valid <= 1'b1;
+          dr_clean_line  <= entry.line;
+          dr_clean_way   <= WayWidth'(way);
+          clean_sent = 1'b1;
+          clean_line = entry.line;
+          clean_way  = way;
+          store_buffer[slot].bound = 1'b0;
+        end else if ((way >= 0) && (tm_state[set][way].mesi inside {MesiE, MesiM})) begin
+          row   = set * RowsPerLine + int'(entry.row);
+          value = golden_get(entry.line);
+          if (entry.tx && !tx_snapshot.exists(entry.line)) tx_snapshot[entry.line] = value;
+          for (int b = 0; b < RowBytes; b++) begin
+            if (entry.mask[b]) begin
+              dm[way][row][b*8+:8] = entry.data[b*8+:8];
+              value[int'(entry.row)*RowBits+b*8+:8] = entry.data[b*8+:8];
+            end
           end
+          golden[entry.line] = value;
+          tm_state[set][way].mesi = MesiM;
+          if (entry.tx) tm_state[set][way].w = 1'b1;
+          tm_lru[set] = plru_touch(tm_lru[set], way);
+          store_buffer.delete(slot);
+          stat_stores++;
+        end else begin
+          drain_serial = entry.serial;
+          dr_miss_valid   <= 1'b1;
+          dr_miss.line    <= entry.line;
+          dr_miss.upgrade <= way >= 0;
+          dr_miss.way     <= (way >= 0) ? WayWidth'(way) : '0;
+          dr_miss.tx      <= entry.tx;
         end
-        golden[store_buffer[drain_slot].line] = value;
-        tm_state[set][way].mesi = MesiM;
-        tm_lru[set] = plru_touch(tm_lru[set], way);
-        store_buffer.delete(drain_slot);
-        drain_slot = -1;
-        stat_stores++;
-      end else begin
-        dr_miss_valid   <= 1'b1;
-        dr_miss.line    <= store_buffer[drain_slot].line;
-        dr_miss.upgrade <= way >= 0;
-        dr_miss.way     <= (way >= 0) ? WayWidth'(way) : '0;
-        dr_miss.tx      <= store_buffer[drain_slot].tx;
       end
     end
   endfunction
@@ -1063,7 +1399,7 @@ module tb_miss;
     ) ? (NumWays'(1) << $urandom_range(
         NumWays - 1, 0
     )) : '0);
-    victim_hold <= chance(hold_pct);
+    victim_hold <= hold_force || chance(hold_pct);
   endfunction
 
   function automatic void drive_models();
@@ -1102,6 +1438,9 @@ module tb_miss;
       dat_snp_credit <= 1'b0;
       ld_miss_valid  <= 1'b0;
       dr_miss_valid  <= 1'b0;
+      dr_d1_valid    <= 1'b0;
+      dr_d1_tx       <= 1'b0;
+      dr_clean_valid <= 1'b0;
       snp_dat_valid  <= 1'b0;
       snp_wb_hold    <= '0;
       tag_rd_free    <= 1'b0;
@@ -1112,6 +1451,7 @@ module tb_miss;
       busy_drv       <= '0;
       victim_hold    <= 1'b0;
       sb_mshr_wait   <= '0;
+      tx_active      <= 1'b0;
       drive_models();
     end else begin
       cycle++;
@@ -1125,6 +1465,26 @@ module tb_miss;
       snoop_send();
       randomize_grants();
       drive_models();
+      // transaction state, as adl_txc would hold it: an abort ends the transaction, and a
+      // commit clears R and W
+      if (abort_now) begin
+        tx_active <= 1'b0;
+      end else if (tx_cmd == 1) begin
+        tx_active <= 1'b1;
+      end else if (tx_cmd == 2) begin
+        tx_active <= 1'b0;
+        for (int s = 0; s < NumSets; s++) begin
+          for (int w = 0; w < NumWays; w++) begin
+            tm_state[s][w].r = 1'b0;
+            tm_state[s][w].w = 1'b0;
+          end
+        end
+        tx_snapshot.delete();
+        drive_models();
+      end
+      tx_cmd    = 0;
+      marked_q2 = marked_q1;
+      marked_q1 = any_marked();
     end
   end
 
@@ -1155,6 +1515,7 @@ module tb_miss;
     info.bound   = 1'b0;
     info.gen     = 0;
     info.tx      = tx;
+    info.serial  = store_serial++;
     store_queue.push_back(info);
   endfunction
 
@@ -1197,8 +1558,11 @@ module tb_miss;
     hn_hold_acks      = 1'b0;
     hn_hold_reqs      = 1'b0;
     busy_force        = '0;
+    hold_force        = 1'b0;
   endtask
 
+  // The credit outputs come from flops, so link up raised inside a cycle shows on them
+  // only after the next edge.
   task automatic do_reset(input int link_delay);
     rst_n   = 1'b0;
     link_up = 1'b0;
@@ -1206,13 +1570,25 @@ module tb_miss;
     #1 rst_n = 1'b1;
     repeat (link_delay) @(posedge clk);
     #1 link_up = 1'b1;
+    #1;
+    if (fill_credit || ack_credit) fail("a credit output follows link_up inside the cycle");
+    @(posedge clk);
+    #1;
+    if (!fill_credit || !ack_credit) fail("no credit in the cycle after link up");
   endtask
+
+  function automatic int read_id_of(input line_t line);
+    for (int m = 0; m < MshrNum; m++) begin
+      if (hn_id_busy[m] && hn_id_line[m] == line) return m;
+    end
+    return -1;
+  endfunction
 
   // secondary misses merge into one read and every load is answered
   task automatic test_merge();
     int reads;
     line_t line = make_line(100, 3);
-    $display("[%0d] test_merge", cycle);
+    $display("[%s %0d] test_merge", Name, cycle);
     reads = req_log.size();
     for (int i = 0; i < 8; i++) push_load(line, i, (i % 3 == 0) ? 8'h0f : 8'h00);
     for (int i = 0; i < 4; i++) push_load(line, i, 8'h00);
@@ -1225,11 +1601,11 @@ module tb_miss;
     int start;
     bit saw_full;
     bit saw_overlay_full;
-    $display("[%0d] test_pool_full", cycle);
+    $display("[%s %0d] test_pool_full", Name, cycle);
     hn_latency        = 300;
     hn_latency_jitter = 0;
     saw_full          = 1'b0;
-    for (int l = 0; l < 5; l++) begin
+    for (int l = 0; l < int'(PoolNum) / 8 + 2; l++) begin
       for (int d = 0; d < 8; d++) push_load(make_line(200 + l, 10 + l), d, 8'h00);
     end
     start = cycle;
@@ -1243,7 +1619,7 @@ module tb_miss;
 
     hn_latency       = 200;
     saw_overlay_full = 1'b0;
-    for (int l = 0; l < 6; l++) push_load(make_line(210 + l, 20 + l), l, 8'h3c);
+    for (int l = 0; l < int'(OverlayNum) + 2; l++) push_load(make_line(230 + l, 20 + l), l, 8'h3c);
     start = cycle;
     while (cycle - start < 100) begin
       @(posedge clk);
@@ -1257,7 +1633,7 @@ module tb_miss;
   // more lines than mshrs: the rest wait in the pool and allocate in age order
   task automatic test_mshr_full();
     int base;
-    $display("[%0d] test_mshr_full", cycle);
+    $display("[%s %0d] test_mshr_full", Name, cycle);
     hn_latency        = 60;
     hn_latency_jitter = 0;
     base              = req_log.size();
@@ -1277,7 +1653,7 @@ module tb_miss;
     int expect_way;
     line_t victim;
     int wbs;
-    $display("[%0d] test_dirty_victim", cycle);
+    $display("[%s %0d] test_dirty_victim", Name, cycle);
     busy_pct = 0;
     hold_pct = 0;
     for (int w = 0; w < NumWays; w++) begin
@@ -1315,7 +1691,7 @@ module tb_miss;
     int set = 50;
     line_t victim;
     int start;
-    $display("[%0d] test_writeback_hold", cycle);
+    $display("[%s %0d] test_writeback_hold", Name, cycle);
     for (int w = 0; w < NumWays; w++) begin
       preload(make_line(800 + w, set), w, MesiM, pattern(make_line(800 + w, set)
               ) ^ {16{32'h0bad_0000 + w}});
@@ -1347,7 +1723,7 @@ module tb_miss;
     int set = 55;
     line_t line = make_line(1000, set);
     int ups;
-    $display("[%0d] test_upgrade", cycle);
+    $display("[%s %0d] test_upgrade", Name, cycle);
     for (int w = 0; w < NumWays; w++) begin
       preload(make_line(1000 + w, set), w, (w == 5) ? MesiS : MesiE, pattern(
               make_line(1000 + w, set)));
@@ -1375,8 +1751,7 @@ module tb_miss;
     busy_pct          = 0;
     @(posedge clk);
     push_store(make_line(1202, set), 0);
-    while (!hn_id_busy[0] && !hn_id_busy[1] && !hn_id_busy[2] && !hn_id_busy[3] &&
-           !hn_id_busy[4] && !hn_id_busy[5] && !hn_id_busy[6] && !hn_id_busy[7]) begin
+    while (read_id_of(make_line(1202, set)) < 0) begin
       @(posedge clk);
     end
     hn_latency = 5;
@@ -1394,14 +1769,22 @@ module tb_miss;
   task automatic test_join_unique();
     int base;
     int ups;
+    int start;
     line_t line = make_line(1400, 57);
-    $display("[%0d] test_join_unique", cycle);
+    $display("[%s %0d] test_join_unique", Name, cycle);
     hn_shared_pct = 100;
     hn_hold_reqs  = 1'b1;
     repeat (20) @(posedge clk);
-    // use up the credits the unit holds so the next request has to wait
-    for (int i = 0; i < 6; i++) push_load(make_line(1410 + i, 50 + i), 0, 8'h00);
-    repeat (20) @(posedge clk);
+    // use up the credits the unit holds, in clean sets, so the next request has to wait
+    for (int i = 0; i < hn_req_depth; i++) push_load(make_line(1410 + i, 4 + i), 0, 8'h00);
+    start = cycle;
+    while ((hn_req_credits_q.size() < hn_req_depth) || (loads_out > 0) || (mshr_busy != 0)) begin
+      @(posedge clk);
+      if (cycle - start > 3000) begin
+        fail($sformatf("test setup: REQ credits not used up (%0d at the home node, %0d loads, %0d mshrs)",
+                       hn_req_credits_q.size(), loads_out, mshr_busy));
+      end
+    end
     base = 0;
     ups  = stat_upgrades;
     push_load(line, 4, 8'h00);
@@ -1428,7 +1811,7 @@ module tb_miss;
     int set = 59;
     line_t shared_line = make_line(1502, set);
     int start;
-    $display("[%0d] test_upgrade_race", cycle);
+    $display("[%s %0d] test_upgrade_race", Name, cycle);
     busy_pct          = 0;
     hold_pct          = 0;
     hn_latency_jitter = 0;
@@ -1466,7 +1849,7 @@ module tb_miss;
     int errors;
     int ups;
     line_t line = make_line(1100, 60);
-    $display("[%0d] test_fill_error", cycle);
+    $display("[%s %0d] test_fill_error", Name, cycle);
     hn_error_pct = 100;
     drops = stat_drops;
     errors = stat_errors;
@@ -1495,12 +1878,6 @@ module tb_miss;
     if (tm_find(line) >= 0) fail("an errored upgrade left its S copy");
   endtask
 
-  function automatic int read_id_of(input line_t line);
-    for (int m = 0; m < MshrNum; m++) begin
-      if (hn_id_busy[m] && hn_id_line[m] == line) return m;
-    end
-    return -1;
-  endfunction
 
   // COMP_ACK of an E grant waits while a store is bound to its mshr, S and errors do not
   task automatic test_comp_ack_hold();
@@ -1508,7 +1885,7 @@ module tb_miss;
     int id;
     int held;
     line_t line;
-    $display("[%0d] test_comp_ack_hold", cycle);
+    $display("[%s %0d] test_comp_ack_hold", Name, cycle);
     busy_pct = 0;
     hold_pct = 0;
     wait_force = '1;
@@ -1559,7 +1936,7 @@ module tb_miss;
   task automatic test_random(input int loads, input int stores);
     int set;
     int tag;
-    $display("[%0d] test_random", cycle);
+    $display("[%s %0d] test_random", Name, cycle);
     hn_error_pct    = 3;
     hn_credit_delay = 8;
     tag_gnt_pct     = 70;
@@ -1583,13 +1960,54 @@ module tb_miss;
     default_knobs();
   endtask
 
+
+
+
+
+  // transaction control from the tests: begin and commit take effect at the next edge
+  task automatic tx_begin();
+    #1 tx_cmd = 1;
+    @(posedge clk);
+    #1;
+    if (!tx_active) fail("transaction did not start");
+  endtask
+
+  task automatic tx_commit();
+    #1 tx_cmd = 2;
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic tx_abort_now();
+    #1 tx_abort_req = 1'b1;
+    @(posedge clk);
+    #1 tx_abort_req = 1'b0;
+  endtask
+
+  // reference pseudo-lru restricted to a set of ways, walked from the root
+  function automatic int plru_pick(input logic [LruBits-1:0] lru, input logic [NumWays-1:0] mask);
+    int node = 0;
+    int lo = 0;
+    int size = NumWays;
+    bit upper;
+    while (size > 1) begin
+      upper = lru[node];
+      if (upper && (((mask >> (lo + size / 2)) & ((1 << (size / 2)) - 1)) == 0)) upper = 1'b0;
+      if (!upper && (((mask >> lo) & ((1 << (size / 2)) - 1)) == 0)) upper = 1'b1;
+      if (upper) lo += size / 2;
+      node = 2 * node + 1 + (upper ? 1 : 0);
+      size = size / 2;
+    end
+    return lo;
+  endfunction
+
   // transactional loads set r at install, an abort clears their mark
   task automatic test_tx();
     bit saw_busy;
     int start;
-    $display("[%0d] test_tx", cycle);
-    tx_active = 1'b1;
-    saw_busy  = 1'b0;
+    $display("[%s %0d] test_tx", Name, cycle);
+    tx_begin();
+    saw_busy = 1'b0;
     push_load(make_line(4000, 12), 0, 8'h00, 1'b1);
     push_load(make_line(4000, 12), 3, 8'h00, 1'b0);
     push_load(make_line(4001, 13), 1, 8'h00, 1'b0);
@@ -1602,7 +2020,9 @@ module tb_miss;
     if (!saw_busy) fail("tx_busy never raised for a transactional waiter");
     if (tx_busy) fail("tx_busy after the transactional load was answered");
     if (tm_state[12][tm_find(make_line(4000, 12))].r != 1'b1) fail("r not set by the install");
+    if (tm_state[13][tm_find(make_line(4001, 13))].r) fail("r set for a plain load miss");
 
+    // the abort removes the marks of waiting loads, so their fills set no r
     hn_latency = 60;
     push_load(make_line(4002, 14), 0, 8'h00, 1'b1);
     push_load(make_line(4003, 15), 0, 8'h00, 1'b1);
@@ -1612,14 +2032,13 @@ module tb_miss;
       if (cycle - start > 200) fail("tx_busy not raised");
     end
     repeat (20) @(posedge clk);
-    #1 tx_abort = 1'b1;
-    @(posedge clk);
-    #1 tx_abort = 1'b0;
-    tx_active = 1'b0;
+    if (loads_out != 2) fail("test setup: the transactional loads were answered before the abort");
+    tx_abort_now();
     @(posedge clk);
     if (tx_busy) fail("tx_busy after an abort");
     wait_idle(2000, "tx abort");
     if (tm_state[14][tm_find(make_line(4002, 14))].r) fail("r set by a fill after the abort");
+    if (tm_state[15][tm_find(make_line(4003, 15))].r) fail("r set by a fill after the abort");
     hn_latency = 12;
   endtask
 
@@ -1628,12 +2047,12 @@ module tb_miss;
     line_t line = make_line(7100, 23);
     int start;
     int id;
-    $display("[%0d] test_tx_store", cycle);
+    $display("[%s %0d] test_tx_store", Name, cycle);
     busy_pct          = 0;
     hold_pct          = 0;
     hn_latency        = 60;
     hn_latency_jitter = 0;
-    tx_active         = 1'b1;
+    tx_begin();
 
     // join: a plain load miss holds the mshr, the transactional store waits on it
     push_load(line, 0, 8'h00);
@@ -1665,7 +2084,454 @@ module tb_miss;
     end
     wait_idle(2000, "transactional allocation");
     if (tx_busy) fail("tx_busy with no transactional waiter left");
-    tx_active = 1'b0;
+    if (!tm_state[24][tm_find(make_line(7101, 24))].w) fail("transactional store did not set W");
+    tx_commit();
+    default_knobs();
+  endtask
+
+  // Victims avoid R and W lines. With only read- and write-set lines left, the base build
+  // asks for a capacity abort and chooses again once the abort has invalidated the W
+  // lines, and the sig build evicts a read-set line into the signature.
+  task automatic test_victim_avoid();
+    int set = 33;
+    int first;
+    int second;
+    int aborts;
+    int inserts;
+    int expect_way;
+    logic [NumWays-1:0] mask;
+    line_t line;
+    $display("[%s %0d] test_victim_avoid", Name, cycle);
+    busy_pct = 0;
+    hold_pct = 0;
+    tx_begin();
+    for (int w = 0; w < NumWays; w++) begin
+      line = make_line(8000 + w, set);
+      if (w < 4) begin
+        preload(line, w, MesiM, pattern(line) ^ {16{32'h7777_0000 + w}}, 1'b0, 1'b1, pattern(line));
+      end else if (w < 6) begin
+        preload(line, w, (w == 5) ? MesiM : MesiE, pattern(line) ^ {16{32'h5555_0000 + w}}, 1'b1);
+      end else begin
+        preload(line, w, MesiE, pattern(line));
+      end
+    end
+    tm_lru[set] = '0;
+    if (plru_victim(tm_lru[set]) >= 4) fail("test setup: pseudo-lru already points at a plain way");
+    @(posedge clk);
+
+    first = plru_pick(tm_lru[set], 8'b1100_0000);
+    push_load(make_line(8100, set), 0, 8'h00, 1'b1);
+    wait_idle(2000, "first plain victim");
+    if (tm_find(make_line(8100, set)) != first) begin
+      fail($sformatf("victim way %0d, expected plain way %0d", tm_find(make_line(8100, set)), first));
+    end
+    second = 6 + 7 - first;
+    push_load(make_line(8101, set), 0, 8'h00, 1'b1);
+    wait_idle(2000, "second plain victim");
+    if (tm_find(make_line(8101, set)) != second) fail("second victim is not the last plain way");
+
+    aborts  = stat_capacity_aborts;
+    inserts = stat_sig_inserts;
+    mask    = 8'b1111_0000;
+    expect_way = SigEnable ? plru_pick(tm_lru[set], mask) : (set % NumWays);
+    push_load(make_line(8102, set), 0, 8'h00, 1'b1);
+    wait_idle(2000, "read- and write-set victims");
+    if (tm_find(make_line(8102, set)) != expect_way) begin
+      fail($sformatf("victim way %0d, expected %0d", tm_find(make_line(8102, set)), expect_way));
+    end
+    if (SigEnable) begin
+      if (stat_capacity_aborts != aborts) fail("capacity abort with a read-set victim available");
+      if (stat_sig_inserts != inserts + 1) fail("read-set victim not inserted into the signature");
+      tx_commit();
+    end else begin
+      if (stat_capacity_aborts != aborts + 1) fail("no single capacity abort for a full read set");
+      if (tx_active) fail("transaction still active after the capacity abort");
+      for (int w = 0; w < 4; w++) begin
+        if ((w != expect_way) && (tm_state[set][w].mesi != MesiI)) fail("W line kept by the abort");
+      end
+    end
+    default_knobs();
+  endtask
+
+  // a set of W lines: capacity abort, then the choice is made again in a freed way
+  task automatic test_capacity_abort();
+    int set = 34;
+    int aborts;
+    line_t line;
+    $display("[%s %0d] test_capacity_abort", Name, cycle);
+    busy_pct = 0;
+    hold_pct = 0;
+    tx_begin();
+    for (int w = 0; w < NumWays; w++) begin
+      line = make_line(8200 + w, set);
+      preload(line, w, MesiM, pattern(line) ^ {16{32'h3333_0000 + w}}, 1'b0, 1'b1, pattern(line));
+    end
+    @(posedge clk);
+    aborts = stat_capacity_aborts;
+    push_load(make_line(8300, set), 1, 8'h00, 1'b1);
+    wait_idle(2000, "capacity abort");
+    if (stat_capacity_aborts != aborts + 1) fail("no single capacity abort for a full write set");
+    if (tx_active) fail("transaction still active after the capacity abort");
+    if (tm_find(make_line(8300, set)) != set % NumWays) fail("miss not placed in the first freed way");
+    if (tm_state[set][set%NumWays].r) fail("r set by a fill whose load lost its mark");
+    // the old write set reads back the value from before the transaction
+    push_load(make_line(8203, set), 0, 8'h00);
+    wait_idle(2000, "read after the capacity abort");
+    default_knobs();
+  endtask
+
+  // victim choice, evictions and capacity requests wait while victim_hold is high
+  task automatic test_victim_hold();
+    int set = 35;
+    int start;
+    int aborts;
+    line_t line;
+    $display("[%s %0d] test_victim_hold", Name, cycle);
+    busy_pct = 0;
+    hold_pct = 0;
+    for (int w = 0; w < NumWays; w++) begin
+      preload(make_line(8400 + w, set), w, MesiE, pattern(make_line(8400 + w, set)));
+    end
+    @(posedge clk);
+    hold_force = 1'b1;
+    push_load(make_line(8500, set), 0, 8'h00);
+    start = cycle;
+    while (cycle - start < 80) begin
+      @(posedge clk);
+      if (tm_find(make_line(8500, set)) >= 0) fail("fill installed while victim choice is held");
+    end
+    if (dut.u_fill.fb_valid_q == '0) fail("test setup: the fill did not arrive during the hold");
+    if ((dut.u_fill.fb_chosen_q & dut.u_fill.fb_valid_q) != '0) fail("victim chosen during the hold");
+    hold_force = 1'b0;
+    wait_idle(2000, "victim hold");
+    if (tm_find(make_line(8500, set)) < 0) fail("fill not installed after the hold");
+
+    // a capacity abort waits for the hold as well
+    set = 36;
+    tx_begin();
+    for (int w = 0; w < NumWays; w++) begin
+      line = make_line(8600 + w, set);
+      preload(line, w, MesiM, pattern(line) ^ {16{32'h4444_0000 + w}}, 1'b0, 1'b1, pattern(line));
+    end
+    @(posedge clk);
+    aborts     = stat_capacity_aborts;
+    hold_force = 1'b1;
+    push_load(make_line(8700, set), 0, 8'h00, 1'b1);
+    repeat (80) @(posedge clk);
+    if (dut.u_fill.fb_valid_q == '0) fail("test setup: the fill did not arrive during the hold");
+    if (stat_capacity_aborts != aborts || !tx_active) fail("capacity abort during the hold");
+    hold_force = 1'b0;
+    wait_idle(2000, "capacity abort after the hold");
+    if (stat_capacity_aborts != aborts + 1) fail("no capacity abort after the hold");
+    default_knobs();
+  endtask
+
+  // a fill error that drops a transactional store aborts, a plain one or one after the
+  // abort does not
+  task automatic test_tx_fill_error();
+    int errors;
+    int aborts;
+    int start;
+    $display("[%s %0d] test_tx_fill_error", Name, cycle);
+    busy_pct     = 0;
+    hold_pct     = 0;
+    hn_error_pct = 100;
+    errors       = stat_error_aborts;
+    aborts       = stat_aborts;
+    tx_begin();
+    push_store(make_line(8800, 41), 0, 1'b1);
+    wait_idle(2000, "transactional store under a fill error");
+    if (stat_error_aborts != errors + 1) fail("dropped transactional store did not abort");
+    if (stat_aborts != aborts + 1 || tx_active) fail("transaction not aborted by the fill error");
+
+    push_store(make_line(8801, 42), 1, 1'b0);
+    wait_idle(2000, "plain store under a fill error");
+    if (stat_error_aborts != errors + 1) fail("plain store drop raised an abort");
+
+    hn_latency = 80;
+    tx_begin();
+    push_store(make_line(8802, 43), 2, 1'b1);
+    start = cycle;
+    while (!(store_buffer.size() > 0 && store_buffer[0].waiting)) begin
+      @(posedge clk);
+      if (cycle - start > 200) fail("transactional store miss not accepted");
+    end
+    tx_abort_now();
+    wait_idle(2000, "fill error after the abort");
+    if (stat_error_aborts != errors + 1) fail("fill error after the abort raised an abort");
+    default_knobs();
+  endtask
+
+  // a transactional store to an S line upgrades it, and an abort then leaves the upgrade
+  // without a waiter, so its errored fill drops the copy with no transactional store
+  task automatic orphan_upgrade(input line_t line, input int way);
+    int start;
+    preload(line, way, MesiS, pattern(line));
+    @(posedge clk);
+    tx_begin();
+    push_store(line, 0, 1'b1);
+    start = cycle;
+    while (read_id_of(
+        line
+    ) < 0) begin
+      @(posedge clk);
+      if (cycle - start > 200) fail("test setup: upgrade of the S line not sent");
+    end
+    tx_abort_now();
+  endtask
+
+  // a transactional load that hits the S copy puts it in the read set
+  task automatic read_shared(input line_t line, input int way);
+    int set = int'(line_set(line));
+    tx_begin();
+    push_load(line, 0, 8'h00, 1'b1);
+    repeat (5) @(posedge clk);
+    if (!tm_state[set][way].r) fail("test setup: the transactional load did not set r");
+    if (read_id_of(line) < 0) fail("test setup: the errored upgrade came back before the load");
+  endtask
+
+  // An errored upgrade that drops a read-set copy aborts with a capacity request. There is
+  // no request once an abort has cleared R, when an abort takes the cycle of the drop, or
+  // while victim_hold marks the commit cycles.
+  task automatic test_read_set_error();
+    line_t line;
+    int errors;
+    int aborts;
+    int requests;
+    int start;
+    $display("[%s %0d] test_read_set_error", Name, cycle);
+    busy_pct          = 0;
+    hold_pct          = 0;
+    hn_error_pct      = 100;
+    hn_latency        = 80;
+    hn_latency_jitter = 0;
+
+    line = make_line(9800, 45);
+    orphan_upgrade(line, 2);
+    errors = stat_error_aborts;
+    aborts = stat_aborts;
+    read_shared(line, 2);
+    wait_idle(2000, "errored upgrade of a read-set line");
+    if (tm_find(line) >= 0) fail("errored upgrade left its S copy");
+    if (stat_error_aborts != errors + 1) fail("dropped read-set copy did not abort");
+    if (stat_aborts != aborts + 1 || tx_active) begin
+      fail("transaction not aborted by the lost read set");
+    end
+
+    // the abort has cleared R before the fill comes back
+    line = make_line(9801, 46);
+    orphan_upgrade(line, 3);
+    requests = stat_capacity_requests;
+    wait_idle(2000, "errored upgrade after the abort");
+    if (tm_find(line) >= 0) fail("errored upgrade left its S copy");
+    if (stat_capacity_requests != requests) fail("capacity abort requested after the abort");
+
+    // an explicit abort in the cycle of the drop
+    line = make_line(9802, 47);
+    orphan_upgrade(line, 4);
+    read_shared(line, 4);
+    aborts   = stat_aborts;
+    requests = stat_capacity_requests;
+    start    = cycle;
+    #1;
+    while (!(victim_inval_valid && (int'(victim_inval_set) == 47) &&
+             (int'(victim_inval_way) == 4))) begin
+      @(posedge clk);
+      #1;
+      if (cycle - start > 500) fail("test setup: the S copy was not dropped");
+    end
+    tx_abort_req = 1'b1;
+    @(posedge clk);
+    #1 tx_abort_req = 1'b0;
+    wait_idle(2000, "errored upgrade in the abort cycle");
+    if (stat_aborts != aborts + 1) fail("not exactly one abort for a drop in the abort cycle");
+    if (stat_capacity_requests != requests) fail("capacity abort requested after the abort");
+
+    // the commit takes the cycle of the drop
+    line = make_line(9803, 48);
+    orphan_upgrade(line, 5);
+    read_shared(line, 5);
+    aborts     = stat_aborts;
+    requests   = stat_capacity_requests;
+    hold_force = 1'b1;
+    start      = cycle;
+    while (tm_find(line) >= 0) begin
+      @(posedge clk);
+      if (cycle - start > 500) fail("test setup: the S copy was not dropped");
+    end
+    tx_commit();
+    hold_force = 1'b0;
+    wait_idle(2000, "errored upgrade in the commit cycles");
+    if (stat_capacity_requests != requests) fail("capacity abort requested in the commit cycles");
+    if (stat_aborts != aborts) fail("committed transaction aborted");
+    default_knobs();
+  endtask
+
+  // The first transactional store to a dirty line takes a clean copy (WR_CLEAN, WB_ACK,
+  // M to E) and writes afterwards. An abort then leaves the home node with the old value.
+  // A copy whose REQ has not left is dropped by an abort, one already sent completes.
+  task automatic test_clean_copy();
+    line_t line = make_line(9000, 37);
+    data_t old_value;
+    int copies;
+    int acks;
+    int cleans;
+    int drops;
+    int busy;
+    int start;
+    $display("[%s %0d] test_clean_copy", Name, cycle);
+    busy_pct    = 0;
+    hold_pct    = 0;
+    wb_read_pct = 0;
+    old_value = pattern(line) ^ {16{32'h9999_0000}};
+    preload(line, 3, MesiM, old_value);
+    @(posedge clk);
+    copies = stat_copies;
+    acks   = stat_clean_acks;
+    cleans = stat_wr_cleans;
+    busy   = stat_busy_cycles;
+    tx_begin();
+    push_store(line, 1, 1'b1);
+    wait_idle(2000, "clean copy");
+    if (stat_copies != copies + 1) fail("no single clean copy taken");
+    if (stat_wr_cleans != cleans + 1) fail("no single WR_CLEAN sent");
+    if (stat_clean_acks != acks + 1) fail("no clean acknowledge");
+    if (stat_busy_cycles == busy) fail("the drain was never turned away while the copy was open");
+    if (hn_get(line) != old_value) fail("home node did not take the clean copy");
+    if (!(tm_state[37][3].mesi == MesiM && tm_state[37][3].w)) fail("store not written after the copy");
+    tx_abort_now();
+    @(posedge clk);
+    if (tm_find(line) >= 0) fail("written line kept by the abort");
+    push_load(line, 2, 8'h00);
+    wait_idle(2000, "read after the aborted store");
+
+    // no credit for the WR_CLEAN: the abort drops the copy
+    line = make_line(9001, 38);
+    preload(line, 4, MesiM, pattern(line) ^ {16{32'h8888_0000}});
+    hn_hold_reqs = 1'b1;
+    for (int i = 0; i < hn_req_depth; i++) push_load(make_line(9100 + i, 50 + i), 0, 8'h00);
+    start = cycle;
+    while (hn_req_credits_q.size() < hn_req_depth) begin
+      @(posedge clk);
+      if (cycle - start > 2000) fail("test setup: REQ credits not used up");
+    end
+    copies = stat_copies;
+    cleans = stat_wr_cleans;
+    drops  = stat_copy_drops;
+    acks   = stat_clean_acks;
+    tx_begin();
+    push_store(line, 0, 1'b1);
+    start = cycle;
+    while (stat_copies == copies) begin
+      @(posedge clk);
+      if (cycle - start > 500) fail("clean copy not taken");
+    end
+    repeat (10) @(posedge clk);
+    tx_abort_now();
+    repeat (3) @(posedge clk);
+    if (stat_copy_drops != drops + 1) fail("unsent clean copy not dropped by the abort");
+    push_store(line, 2, 1'b0);
+    start = cycle;
+    while (store_buffer.size() > 0 || store_queue.size() > 0) begin
+      @(posedge clk);
+      if (cycle - start > 500) fail("plain store waits for a dropped clean copy");
+    end
+    hn_hold_reqs = 1'b0;
+    wait_idle(3000, "dropped clean copy");
+    if (stat_wr_cleans != cleans) fail("WR_CLEAN sent for a dropped copy");
+    if (stat_clean_acks != acks) fail("clean acknowledge for a dropped copy");
+
+    // WR_CLEAN already sent: the abort lets it complete, and the line turns E
+    line = make_line(9002, 39);
+    preload(line, 5, MesiM, pattern(line) ^ {16{32'h6666_0000}});
+    @(posedge clk);
+    hn_hold_acks = 1'b1;
+    cleans = stat_wr_cleans;
+    acks   = stat_clean_acks;
+    tx_begin();
+    push_store(line, 3, 1'b1);
+    start = cycle;
+    while (stat_wr_cleans == cleans) begin
+      @(posedge clk);
+      if (cycle - start > 500) fail("WR_CLEAN not sent");
+    end
+    tx_abort_now();
+    repeat (20) @(posedge clk);
+    if (stat_clean_acks != acks) fail("clean acknowledge before the WB_ACK");
+
+    // the way of the open copy is no victim although the pseudo-lru points at it
+    for (int w = 0; w < NumWays; w++) begin
+      if (w != 5) preload(make_line(9600 + w, 39), w, MesiE, pattern(make_line(9600 + w, 39)));
+    end
+    tm_lru[39] = 7'b0100001;
+    if (plru_victim(tm_lru[39]) != 5) fail("test setup: pseudo-lru does not point at way 5");
+    push_load(make_line(9700, 39), 0, 8'h00);
+    start = cycle;
+    while (tm_find(make_line(9700, 39)) < 0) begin
+      @(posedge clk);
+      if (cycle - start > 500) fail("miss beside an open clean copy not installed");
+    end
+    if (tm_find(line) != 5) fail("line of an open clean copy evicted");
+    hn_hold_acks = 1'b0;
+    wait_idle(2000, "sent clean copy after an abort");
+    if (stat_clean_acks != acks + 1) fail("sent clean copy did not complete");
+    if (tm_state[39][5].mesi != MesiE) fail("clean acknowledge did not turn the line E");
+    push_store(line, 0, 1'b0);
+    wait_idle(2000, "plain store after the clean copy");
+    if (tm_state[39][5].mesi != MesiM) fail("plain store not written");
+    default_knobs();
+  endtask
+
+  // adl-sig: a dirty read-set victim leaves with WR_CLEAN and enters the signature
+  task automatic test_sig_victim();
+    int set = 40;
+    int cleans;
+    int inserts;
+    int expect_way;
+    line_t line;
+    line_t victim;
+    $display("[%s %0d] test_sig_victim", Name, cycle);
+    busy_pct = 0;
+    hold_pct = 0;
+    tx_begin();
+    for (int w = 0; w < NumWays; w++) begin
+      line = make_line(9200 + w, set);
+      preload(line, w, (w % 2 == 0) ? MesiM : MesiE, pattern(line) ^ {16{32'h2222_0000 + w}}, 1'b1);
+    end
+    tm_lru[set] = 7'b0001010;
+    expect_way  = plru_victim(tm_lru[set]);
+    if (expect_way % 2 != 0) fail("test setup: pseudo-lru does not point at a dirty way");
+    victim  = make_line(9200 + expect_way, set);
+    cleans  = stat_wr_cleans;
+    inserts = stat_sig_inserts;
+    @(posedge clk);
+    push_load(make_line(9300, set), 0, 8'h00, 1'b1);
+    wait_idle(2000, "dirty read-set victim");
+    if (tm_find(make_line(9300, set)) != expect_way) fail("read-set victim not the pseudo-lru way");
+    if (stat_wr_cleans != cleans + 1) fail("dirty read-set victim not written back with WR_CLEAN");
+    if (stat_sig_inserts != inserts + 1) fail("read-set victim not inserted into the signature");
+    if (hn_get(victim) != golden_get(victim)) fail("home node did not take the victim data");
+    tx_commit();
+    default_knobs();
+  endtask
+
+  // the fabric outputs leave from registers: the checks of every cycle compare REQ and
+  // DAT with the state marked sent one edge earlier, and snoop beats one cycle late
+  task automatic test_output_regs();
+    int beats;
+    int writebacks;
+    $display("[%s %0d] test_output_regs", Name, cycle);
+    beats       = stat_snoop_beats;
+    writebacks  = stat_writebacks;
+    snp_dat_pct = 40;
+    for (int w = 0; w < NumWays; w++) begin
+      preload(make_line(9400 + w, 44), w, MesiM, pattern(make_line(9400 + w, 44)) ^ {16{32'h1111_0000}});
+    end
+    @(posedge clk);
+    for (int i = 0; i < 6; i++) push_load(make_line(9500 + i, 44), i, 8'h00);
+    wait_idle(3000, "output registers");
+    if (stat_snoop_beats - beats < 5) fail("too few snoop beats for the register check");
+    if (stat_writebacks - writebacks < 4) fail("too few write-backs for the register check");
     default_knobs();
   endtask
 
@@ -1679,7 +2545,7 @@ module tb_miss;
     int reads;
     int count;
     int errors;
-    $display("[%0d] test_blocked_miss", cycle);
+    $display("[%s %0d] test_blocked_miss", Name, cycle);
     busy_pct     = 0;
     hold_pct     = 0;
     fill_rsp_pct = 0;
@@ -1737,7 +2603,7 @@ module tb_miss;
 
   // reset in the middle of traffic, then traffic again from the first cycle
   task automatic test_reset();
-    $display("[%0d] test_reset", cycle);
+    $display("[%s %0d] test_reset", Name, cycle);
     for (int i = 0; i < 30; i++) push_load(make_line(3000 + i, i), i % 8, 8'h00);
     for (int i = 0; i < 6; i++) push_store(make_line(3100 + i, i), i % 4);
     repeat (25) @(posedge clk);
@@ -1751,7 +2617,7 @@ module tb_miss;
   task automatic test_streaming();
     real internal;
     real fabric;
-    $display("[%0d] test_streaming", cycle);
+    $display("[%s %0d] test_streaming", Name, cycle);
     hn_latency        = 40;
     hn_latency_jitter = 0;
     hn_credit_delay   = 1;
@@ -1775,12 +2641,12 @@ module tb_miss;
     busy_measure = 1'b0;
     internal = real'(busy_sum_internal) / real'(busy_samples);
     fabric = real'(busy_sum_fabric) / real'(busy_samples);
-    $display("streaming: mshrs allocated %0.2f, reads in flight on the fabric %0.2f", internal,
+    $display("[%s] streaming: mshrs allocated %0.2f, reads in flight on the fabric %0.2f", Name, internal,
              fabric);
-    $display("streaming: fill to next read of the same mshr %0.2f cycles",
+    $display("[%s] streaming: fill to next read of the same mshr %0.2f cycles", Name,
              real'(gap_sum) / real'(gap_count));
     if (load_queue.size() == 0) fail("streaming run ended before the measurement window");
-    if (internal < 7.0) fail("fewer than 7 mshrs busy on the streaming pattern");
+    if (internal < real'(MshrNum - 1)) fail("fewer than all but one mshr busy on the streaming pattern");
     wait_idle(20000, "streaming");
     default_knobs();
   endtask
@@ -1788,17 +2654,21 @@ module tb_miss;
   int unsigned seed;
 
   initial begin
+    done_o           = 1'b0;
     cycle            = 0;
     hn_req_depth     = 4;
     hn_dat_wb_depth  = 2;
     hn_dat_snp_depth = 2;
-    tx_active        = 1'b0;
-    tx_abort         = 1'b0;
+    tx_abort_req     = 1'b0;
     snp_miss_line    = '0;
     snp_wb_rd_id     = '0;
     snp_wb_hold      = '0;
     snp_dat          = '0;
+    dr_d1_line       = '0;
+    dr_clean_line    = '0;
+    dr_clean_way     = '0;
     busy_measure     = 1'b0;
+    store_serial     = 0;
     stat_loads       = 0;
     stat_hits        = 0;
     stat_stores      = 0;
@@ -1812,14 +2682,26 @@ module tb_miss;
     stat_hold_cycles = 0;
     stat_held_acks   = 0;
     stat_free_acks   = 0;
+    stat_aborts          = 0;
+    stat_capacity_aborts = 0;
+    stat_error_aborts    = 0;
+    stat_capacity_requests = 0;
+    stat_copies          = 0;
+    stat_copy_drops      = 0;
+    stat_clean_acks      = 0;
+    stat_wr_cleans       = 0;
+    stat_sig_inserts     = 0;
+    stat_busy_cycles     = 0;
+    stat_r_victims       = 0;
     for (int w = 0; w < NumWays; w++) begin
       for (int r = 0; r < DataMacroWords; r++) dm[w][r] = '0;
     end
     for (int w = 0; w < NumWays; w++) tm_held[w] = '0;
     dm_rdata = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 20240917;
-    void'($urandom(seed));
-    $display("seed %0d", seed);
+    void'($urandom(seed + SeedOffset));
+    $display("[%s] seed %0d, %0d mshrs, %0d write-back entries, %0d fill buffers, %0d load-wait entries, %0d overlays, signature %0b",
+             Name, seed, MshrNum, WbNum, Cfg.FillBufferEntries, PoolNum, OverlayNum, SigEnable);
     default_knobs();
     do_reset(3);
     test_merge();
@@ -1835,29 +2717,131 @@ module tb_miss;
     test_random(600, 300);
     test_tx();
     test_tx_store();
-    test_blocked_miss();
+    test_victim_avoid();
+    test_capacity_abort();
+    test_victim_hold();
+    test_tx_fill_error();
+    test_read_set_error();
+    test_clean_copy();
+    if (SigEnable) test_sig_victim();
+    test_output_regs();
+    // the held errored fill would take the only fill buffer from the unrelated miss
+    if (Cfg.FillBufferEntries >= 2) begin
+      test_blocked_miss();
+    end else begin
+      $display("[%s] test_blocked_miss left out: it needs two fill buffers", Name);
+    end
     test_reset();
     hn_req_depth = 8;
     do_reset(1);
     test_streaming();
-    $display("loads %0d hits %0d stores %0d fills %0d write-backs %0d upgrades %0d errors %0d",
-             stat_loads, stat_hits, stat_stores, stat_fills, stat_writebacks, stat_upgrades,
+    $display("[%s] loads %0d hits %0d stores %0d fills %0d write-backs %0d upgrades %0d errors %0d",
+             Name, stat_loads, stat_hits, stat_stores, stat_fills, stat_writebacks, stat_upgrades,
              stat_errors);
-    $display("dropped stores %0d snoop beats %0d snoop write-back reads %0d", stat_drops,
+    $display("[%s] dropped stores %0d snoop beats %0d snoop write-back reads %0d", Name, stat_drops,
              stat_snoop_beats, stat_wb_reads);
-    $display("COMP_ACK of E grants %0d, of S grants and errors %0d, cycles held for stores %0d",
-             stat_held_acks, stat_free_acks, stat_hold_cycles);
+    $display("[%s] COMP_ACK of E grants %0d, of S grants and errors %0d, cycles held for stores %0d",
+             Name, stat_held_acks, stat_free_acks, stat_hold_cycles);
+    $display("[%s] aborts %0d (capacity %0d, fill error %0d), clean copies %0d (dropped %0d, acknowledged %0d), WR_CLEAN %0d, signature inserts %0d, read-set victims %0d, busy drains %0d",
+             Name, stat_aborts, stat_capacity_aborts, stat_error_aborts, stat_copies, stat_copy_drops,
+             stat_clean_acks, stat_wr_cleans, stat_sig_inserts, stat_r_victims, stat_busy_cycles);
     if ((stat_writebacks == 0) || (stat_upgrades == 0) || (stat_snoop_beats == 0) ||
-        (stat_wb_reads == 0) || (stat_hold_cycles == 0) || (stat_free_acks == 0)) begin
+        (stat_wb_reads == 0) || (stat_hold_cycles == 0) || (stat_free_acks == 0) ||
+        (stat_copies == 0) || (stat_copy_drops == 0) || (stat_clean_acks == 0) ||
+        (stat_error_aborts == 0) || (stat_capacity_aborts == 0) || (stat_busy_cycles == 0) ||
+        (SigEnable && (stat_sig_inserts == 0 || stat_r_victims == 0))) begin
       fail("a traffic class was never exercised");
     end
-    $display("TEST PASSED: tb_miss");
-    $finish;
+    $display("[%s] bench passed", Name);
+    done_o = 1'b1;
   end
 
   initial begin
     #50_000_000;
     fail("global watchdog");
+  end
+
+endmodule
+
+// The unit is run in the base and sig builds and in configurations at the edges of the
+// legal range. Benches selects them (bit 0 base, 1 sig, 2 small, 3 odd sizes, 4 wide).
+module tb_miss #(
+    parameter int unsigned Benches = 31
+);
+
+  logic [4:0] done;
+
+  if (Benches[0]) begin : gen_base
+    tb_miss_bench #(.Name("base")) u_bench (.done_o(done[0]));
+  end else begin : gen_no_base
+    assign done[0] = 1'b1;
+  end
+
+  if (Benches[1]) begin : gen_sig
+    tb_miss_bench #(
+        .Name("sig"),
+        .SigEnable(1'b1),
+        .SeedOffset(1)
+    ) u_bench (
+        .done_o(done[1])
+    );
+  end else begin : gen_no_sig
+    assign done[1] = 1'b1;
+  end
+
+  if (Benches[2]) begin : gen_small
+    tb_miss_bench #(
+        .Name("small"),
+        .MshrEntries(2),
+        .WriteBackEntries(2),
+        .FillBufferEntries(1),
+        .LoadWaitEntries(4),
+        .OverlayEntries(2),
+        .SeedOffset(2)
+    ) u_bench (
+        .done_o(done[2])
+    );
+  end else begin : gen_no_small
+    assign done[2] = 1'b1;
+  end
+
+  if (Benches[3]) begin : gen_odd
+    tb_miss_bench #(
+        .Name("odd"),
+        .MshrEntries(5),
+        .WriteBackEntries(3),
+        .FillBufferEntries(3),
+        .LoadWaitEntries(12),
+        .OverlayEntries(3),
+        .SigEnable(1'b1),
+        .SeedOffset(3)
+    ) u_bench (
+        .done_o(done[3])
+    );
+  end else begin : gen_no_odd
+    assign done[3] = 1'b1;
+  end
+
+  if (Benches[4]) begin : gen_wide
+    tb_miss_bench #(
+        .Name("wide"),
+        .MshrEntries(16),
+        .WriteBackEntries(16),
+        .FillBufferEntries(4),
+        .LoadWaitEntries(64),
+        .OverlayEntries(8),
+        .SeedOffset(4)
+    ) u_bench (
+        .done_o(done[4])
+    );
+  end else begin : gen_no_wide
+    assign done[4] = 1'b1;
+  end
+
+  initial begin
+    wait (&done);
+    $display("TEST PASSED: tb_miss");
+    $finish;
   end
 
 endmodule
