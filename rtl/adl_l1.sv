@@ -95,6 +95,54 @@ module adl_l1
   localparam int unsigned WbIdW = $clog2(Cfg.WriteBackEntries);
   localparam int unsigned MshrBusyW = $clog2(Cfg.MshrEntries + 1);
 
+  // configuration range
+  if (Cfg.PaWidth != PaWidth || Cfg.Sets != NumSets || Cfg.Ways != NumWays ||
+      Cfg.LineBytes != LineBytes || Cfg.LoadIdWidth != LoadIdWidth) begin : gen_geometry_range
+    $error(
+        "PaWidth, Sets, Ways, LineBytes and LoadIdWidth must be %0d, %0d, %0d, %0d and %0d",
+        PaWidth,
+        NumSets,
+        NumWays,
+        LineBytes,
+        LoadIdWidth
+    );
+  end
+  if (Cfg.MshrEntries < 4 || Cfg.MshrEntries > 15) begin : gen_mshr_range
+    $error("MshrEntries must be 4 to 15, the largest the BUILD.MSHRS field holds");
+  end
+  if (Cfg.LoadWaitEntries < 2 || Cfg.LoadWaitEntries > 2 ** LoadIdWidth) begin : gen_wait_range
+    $error("LoadWaitEntries must be 2 to %0d, one per load id", 2 ** LoadIdWidth);
+  end
+  if (Cfg.OverlayEntries < 2 || Cfg.OverlayEntries > Cfg.LoadWaitEntries) begin : gen_overlay_range
+    $error("OverlayEntries must be 2 to LoadWaitEntries");
+  end
+  if (Cfg.StoreBufferEntries < 6 || Cfg.StoreBufferEntries > 16) begin : gen_sb_range
+    $error("StoreBufferEntries must be 6 to 16, so that the six-entry drain pressure is reached");
+  end
+  if (Cfg.WriteBackEntries < 2 || Cfg.WriteBackEntries > 2 ** TxnIdWidth) begin : gen_wb_range
+    $error("WriteBackEntries must be 2 to %0d, the ids of the fabric", 2 ** TxnIdWidth);
+  end
+  if (Cfg.FillBufferEntries < 1 || Cfg.FillBufferEntries > Cfg.MshrEntries) begin : gen_fill_range
+    $error("FillBufferEntries must be 1 to MshrEntries");
+  end
+  if (Cfg.SnoopQueueEntries < 2 || Cfg.SnoopQueueEntries > 4) begin : gen_snoop_range
+    $error("SnoopQueueEntries must be 2 to 4, so that SNP_RSP leaves within 8 cycles");
+  end
+  if (Cfg.MaxNesting < 1 || Cfg.MaxNesting > 2 ** DepthWidth - 1) begin : gen_nesting_range
+    $error(
+        "MaxNesting must be 1 to %0d, the largest depth of the depth field", 2 ** DepthWidth - 1
+    );
+  end
+  if (Cfg.SigEnable && (Cfg.SigHashes != adl_sig_h3_pkg::SigH3Hashes ||
+                        Cfg.SigBits != Cfg.SigHashes * 2 ** adl_sig_h3_pkg::SigH3IndexWidth))
+  begin : gen_sig_range
+    $error(
+        "SigBits and SigHashes must be %0d and %0d, as the generated hash matrices are",
+        adl_sig_h3_pkg::SigH3Hashes * 2 ** adl_sig_h3_pkg::SigH3IndexWidth,
+        adl_sig_h3_pkg::SigH3Hashes
+    );
+  end
+
   // reset and link
   logic rst_sync_n;
   logic link_up;
@@ -105,15 +153,20 @@ module adl_l1
       .rst_no(rst_sync_n)
   );
 
+  // the home node's ready is registered, so credit outputs never follow an input in the same cycle
+  logic hn_link_ready_q;
+
   always_ff @(posedge clk_i or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      link_ready_o <= 1'b0;
+      link_ready_o    <= 1'b0;
+      hn_link_ready_q <= 1'b0;
     end else begin
-      link_ready_o <= 1'b1;
+      link_ready_o    <= 1'b1;
+      hn_link_ready_q <= hn_link_ready_i;
     end
   end
 
-  assign link_up = link_ready_o & hn_link_ready_i;
+  assign link_up = link_ready_o & hn_link_ready_q;
 
   // tag state shared with every unit
   adl_line_state_t [             NumSets-1:0][ NumWays-1:0] line_state;
@@ -181,6 +234,8 @@ module adl_l1
   logic            [            WayWidth-1:0]               dr_data_rd_way;
   logic            [  DataMacroAddrWidth-1:0]               dr_data_rd_row;
   logic                                                     dr_data_urgent;
+  logic                                                     dr_data_pressure;
+  logic                                                     ld_data_urgent;
   logic                                                     dr_data_rd_gnt;
   logic            [             RowBits-1:0]               dr_data_rdata;
   logic                                                     dr_data_wr_req;
@@ -199,6 +254,13 @@ module adl_l1
   logic            [            WayWidth-1:0]               snp_data_way;
   logic            [  DataMacroAddrWidth-1:0]               snp_data_row;
   logic            [             RowBits-1:0]               snp_data_rdata;
+
+  // clean copies
+  logic                                                     dr_clean_busy;
+  logic                                                     dr_clean_valid;
+  logic            [       LineAddrWidth-1:0]               dr_clean_line;
+  logic            [            WayWidth-1:0]               dr_clean_way;
+  logic                                                     dr_clean_ready;
 
   // pipe and miss
   logic                                                     ld_miss_valid;
@@ -220,8 +282,10 @@ module adl_l1
   // pipe and snoop
   logic                                                     dr_d1_valid;
   logic            [       LineAddrWidth-1:0]               dr_d1_line;
+  logic                                                     dr_d1_tx;
   logic                                                     dr_d2_valid;
   logic            [       LineAddrWidth-1:0]               dr_d2_line;
+  logic                                                     dr_d2_tx;
   logic                                                     ld_c1_tx_valid;
   logic            [       LineAddrWidth-1:0]               ld_c1_line;
   logic                                                     ld_c2_tx_valid;
@@ -290,10 +354,22 @@ module adl_l1
 
   // gated clock for the read and write sets
   // the gate passes the clock during reset, because a simulator that starts with
-  // reset already low sees no reset edge and would leave those flops unknown
+  // reset already low sees no reset edge and would leave those flops unknown; the
+  // reset reaches the enable through a flop, so the unbuffered reset net is no
+  // data path into the gate before placement
+  logic                                                     gate_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      gate_reset_q <= 1'b1;
+    end else begin
+      gate_reset_q <= 1'b0;
+    end
+  end
+
   adl_clock_gate u_rw_gate (
       .clk_i    (clk_i),
-      .en_i     (gate_en | ~rst_sync_n),
+      .en_i     (gate_en | gate_reset_q),
       .test_en_i(1'b0),
       .clk_o    (clk_rw)
   );
@@ -338,10 +414,12 @@ module adl_l1
       .ld_data_row_o       (ld_data_row),
       .ld_data_gnt_i       (ld_data_gnt),
       .ld_data_rdata_i     (ld_data_rdata),
+      .ld_data_urgent_o    (ld_data_urgent),
       .dr_data_rd_req_o    (dr_data_rd_req),
       .dr_data_rd_way_o    (dr_data_rd_way),
       .dr_data_rd_row_o    (dr_data_rd_row),
       .dr_data_urgent_o    (dr_data_urgent),
+      .dr_data_pressure_o  (dr_data_pressure),
       .dr_data_rd_gnt_i    (dr_data_rd_gnt),
       .dr_data_rdata_i     (dr_data_rdata),
       .dr_data_wr_req_o    (dr_data_wr_req),
@@ -364,10 +442,17 @@ module adl_l1
       .mshr_done_id_i      (mshr_done_id),
       .mshr_done_error_i   (mshr_done_error),
       .sb_mshr_wait_o      (sb_mshr_wait),
+      .dr_clean_busy_i     (dr_clean_busy),
+      .dr_clean_valid_o    (dr_clean_valid),
+      .dr_clean_line_o     (dr_clean_line),
+      .dr_clean_way_o      (dr_clean_way),
+      .dr_clean_ready_i    (dr_clean_ready),
       .dr_d1_valid_o       (dr_d1_valid),
       .dr_d1_line_o        (dr_d1_line),
+      .dr_d1_tx_o          (dr_d1_tx),
       .dr_d2_valid_o       (dr_d2_valid),
       .dr_d2_line_o        (dr_d2_line),
+      .dr_d2_tx_o          (dr_d2_tx),
       .ld_c1_tx_valid_o    (ld_c1_tx_valid),
       .ld_c1_line_o        (ld_c1_line),
       .ld_c2_tx_valid_o    (ld_c2_tx_valid),
@@ -449,36 +534,38 @@ module adl_l1
   adl_data #(
       .Cfg(Cfg)
   ) u_data (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_sync_n),
-      .ld_data_req_i    (ld_data_req),
-      .ld_data_way_i    (ld_data_way),
-      .ld_data_row_i    (ld_data_row),
-      .ld_data_gnt_o    (ld_data_gnt),
-      .ld_data_rdata_o  (ld_data_rdata),
-      .dr_data_rd_req_i (dr_data_rd_req),
-      .dr_data_rd_way_i (dr_data_rd_way),
-      .dr_data_rd_row_i (dr_data_rd_row),
-      .dr_data_urgent_i (dr_data_urgent),
-      .dr_data_rd_gnt_o (dr_data_rd_gnt),
-      .dr_data_rdata_o  (dr_data_rdata),
-      .dr_data_wr_req_i (dr_data_wr_req),
-      .dr_data_wr_way_i (dr_data_wr_way),
-      .dr_data_wr_row_i (dr_data_wr_row),
-      .dr_data_wdata_i  (dr_data_wdata),
-      .dr_data_wr_gnt_o (dr_data_wr_gnt),
-      .fill_data_req_i  (fill_data_req),
-      .fill_data_we_i   (fill_data_we),
-      .fill_data_way_i  (fill_data_way),
-      .fill_data_row_i  (fill_data_row),
-      .fill_data_wdata_i(fill_data_wdata),
-      .fill_data_gnt_o  (fill_data_gnt),
-      .fill_data_rdata_o(fill_data_rdata),
-      .snp_data_req_i   (snp_data_req),
-      .snp_data_way_i   (snp_data_way),
-      .snp_data_row_i   (snp_data_row),
-      .snp_data_rdata_o (snp_data_rdata),
-      .data_enables_o   (data_enables)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .ld_data_req_i     (ld_data_req),
+      .ld_data_way_i     (ld_data_way),
+      .ld_data_row_i     (ld_data_row),
+      .ld_data_gnt_o     (ld_data_gnt),
+      .ld_data_rdata_o   (ld_data_rdata),
+      .ld_data_urgent_i  (ld_data_urgent),
+      .dr_data_rd_req_i  (dr_data_rd_req),
+      .dr_data_rd_way_i  (dr_data_rd_way),
+      .dr_data_rd_row_i  (dr_data_rd_row),
+      .dr_data_urgent_i  (dr_data_urgent),
+      .dr_data_pressure_i(dr_data_pressure),
+      .dr_data_rd_gnt_o  (dr_data_rd_gnt),
+      .dr_data_rdata_o   (dr_data_rdata),
+      .dr_data_wr_req_i  (dr_data_wr_req),
+      .dr_data_wr_way_i  (dr_data_wr_way),
+      .dr_data_wr_row_i  (dr_data_wr_row),
+      .dr_data_wdata_i   (dr_data_wdata),
+      .dr_data_wr_gnt_o  (dr_data_wr_gnt),
+      .fill_data_req_i   (fill_data_req),
+      .fill_data_we_i    (fill_data_we),
+      .fill_data_way_i   (fill_data_way),
+      .fill_data_row_i   (fill_data_row),
+      .fill_data_wdata_i (fill_data_wdata),
+      .fill_data_gnt_o   (fill_data_gnt),
+      .fill_data_rdata_o (fill_data_rdata),
+      .snp_data_req_i    (snp_data_req),
+      .snp_data_way_i    (snp_data_way),
+      .snp_data_row_i    (snp_data_row),
+      .snp_data_rdata_o  (snp_data_rdata),
+      .data_enables_o    (data_enables)
   );
 
   adl_miss #(
@@ -522,6 +609,14 @@ module adl_l1
       .mshr_done_id_o      (mshr_done_id),
       .mshr_done_error_o   (mshr_done_error),
       .sb_mshr_wait_i      (sb_mshr_wait),
+      .dr_d1_valid_i       (dr_d1_valid),
+      .dr_d1_line_i        (dr_d1_line),
+      .dr_d1_tx_i          (dr_d1_tx),
+      .dr_clean_busy_o     (dr_clean_busy),
+      .dr_clean_valid_i    (dr_clean_valid),
+      .dr_clean_line_i     (dr_clean_line),
+      .dr_clean_way_i      (dr_clean_way),
+      .dr_clean_ready_o    (dr_clean_ready),
       .fill_tag_rd_req_o   (fill_tag_rd_req),
       .fill_tag_rd_set_o   (fill_tag_rd_set),
       .fill_tag_rd_gnt_i   (fill_tag_rd_gnt),
@@ -605,8 +700,10 @@ module adl_l1
       .snp_data_rdata_i  (snp_data_rdata),
       .dr_d1_valid_i     (dr_d1_valid),
       .dr_d1_line_i      (dr_d1_line),
+      .dr_d1_tx_i        (dr_d1_tx),
       .dr_d2_valid_i     (dr_d2_valid),
       .dr_d2_line_i      (dr_d2_line),
+      .dr_d2_tx_i        (dr_d2_tx),
       .ld_c1_tx_valid_i  (ld_c1_tx_valid),
       .ld_c1_line_i      (ld_c1_line),
       .ld_c2_tx_valid_i  (ld_c2_tx_valid),
@@ -634,6 +731,7 @@ module adl_l1
       .sig_probe_line_o  (sig_probe_line),
       .sig_hit_i         (sig_hit),
       .tx_commit_i       (tx_commit),
+      .tx_gang_clear_i   (tx_gang_clear),
       .conflict_valid_o  (conflict_valid),
       .conflict_cause_o  (conflict_cause),
       .conflict_line_o   (conflict_line),
@@ -727,5 +825,206 @@ module adl_l1
       .gate_en_i         (gate_en),
       .mshr_busy_i       (mshr_busy)
   );
+
+`ifndef SYNTHESIS
+  // port checks
+  localparam int unsigned CreditW = 16;
+  localparam int unsigned NumLoadIds = 2 ** LoadIdWidth;
+
+  // power-on values of flops behind the internal reset last until the first
+  // edge, so the reset check starts after it; this flag exists in simulation only
+  // verilator lint_off PROCASSINIT
+  bit powered = 1'b0;
+
+  always @(posedge clk_i) powered <= 1'b1;
+  // verilator lint_on PROCASSINIT
+
+  // credits held for each outgoing channel, counted at the port
+  logic [CreditW-1:0] req_credits_q;
+  logic [CreditW-1:0] rsp_credits_q;
+  logic [CreditW-1:0] wb_credits_q;
+  logic [CreditW-1:0] snp_data_credits_q;
+  logic [CreditW-1:0] fill_owed_q;
+  logic [CreditW-1:0] ack_owed_q;
+  logic [CreditW-1:0] snp_owed_q;
+  logic               dat_wb;
+  logic               dat_snp;
+
+  assign dat_wb  = dat_valid_o && dat_o.op == DatWriteBack;
+  assign dat_snp = dat_valid_o && dat_o.op == DatSnoop;
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      req_credits_q      <= '0;
+      rsp_credits_q      <= '0;
+      wb_credits_q       <= '0;
+      snp_data_credits_q <= '0;
+      fill_owed_q        <= '0;
+      ack_owed_q         <= '0;
+      snp_owed_q         <= '0;
+    end else begin
+      req_credits_q      <= req_credits_q + CreditW'(req_credit_i) - CreditW'(req_valid_o);
+      rsp_credits_q      <= rsp_credits_q + CreditW'(rsp_credit_i) - CreditW'(rsp_valid_o);
+      wb_credits_q       <= wb_credits_q + CreditW'(dat_wb_credit_i) - CreditW'(dat_wb);
+      snp_data_credits_q <= snp_data_credits_q + CreditW'(dat_snp_credit_i) - CreditW'(dat_snp);
+      fill_owed_q        <= fill_owed_q + CreditW'(fill_credit_o) - CreditW'(fill_valid_i);
+      ack_owed_q         <= ack_owed_q + CreditW'(ack_credit_o) - CreditW'(ack_valid_i);
+      snp_owed_q         <= snp_owed_q + CreditW'(snp_credit_o) - CreditW'(snp_valid_i);
+    end
+  end
+
+  a_req_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) req_valid_o |-> req_credits_q != '0)
+  else $error("REQ sent without a credit");
+
+  a_rsp_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) rsp_valid_o |-> rsp_credits_q != '0)
+  else $error("RSP out sent without a credit");
+
+  a_dat_wb_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) dat_wb |-> wb_credits_q != '0)
+  else $error("write-back data sent without a credit");
+
+  a_dat_snp_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) dat_snp |-> snp_data_credits_q != '0)
+  else $error("snoop data sent without a credit");
+
+  a_credit_pools :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+    fill_owed_q <= CreditW'(Cfg.FillBufferEntries) &&
+    ack_owed_q <= CreditW'(Cfg.WriteBackEntries) && snp_owed_q <= CreditW'(Cfg.SnoopQueueEntries))
+  else $error("credits returned beyond a receive buffer");
+
+  a_credit_link :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+    fill_credit_o || ack_credit_o || snp_credit_o |-> link_ready_o && hn_link_ready_i)
+  else $error("credit returned before link up");
+
+  a_fabric_link :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+    req_valid_o || rsp_valid_o || dat_valid_o |-> link_ready_o && hn_link_ready_i)
+  else $error("fabric message before link up");
+
+  // reset: no credit, no message, no ready while the units are held
+  a_reset_quiet :
+  assert property (@(posedge clk_i) disable iff (!powered)
+    !rst_sync_n |-> !fill_credit_o && !ack_credit_o && !snp_credit_o && !req_valid_o &&
+      !rsp_valid_o && !dat_valid_o && !link_ready_o && !ld_req_ready_o && !st_req_ready_o &&
+      !ctrl_req_ready_o && !pready_o && !ld_rsp_valid_o && !ctrl_rsp_valid_o && !abort_valid_o)
+  else $error("a ready, credit or valid output is high in reset");
+
+  // loads: one response per accepted id
+  logic [NumLoadIds-1:0] load_open_q;
+  logic                  load_accept;
+
+  assign load_accept = ld_req_valid_i && ld_req_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      load_open_q <= '0;
+    end else begin
+      if (ld_rsp_valid_o) load_open_q[ld_rsp_o.id] <= 1'b0;
+      if (load_accept) load_open_q[ld_req_i.id] <= 1'b1;
+    end
+  end
+
+  a_load_rsp_open :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+    ld_rsp_valid_o |-> load_open_q[ld_rsp_o.id])
+  else $error("load response for id %0d, which is not outstanding", ld_rsp_o.id);
+
+  a_load_id_reuse :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+    load_accept |-> !load_open_q[ld_req_i.id] || (ld_rsp_valid_o && ld_rsp_o.id == ld_req_i.id))
+  else $error("core protocol error: load id %0d reused while outstanding", ld_req_i.id);
+
+  // control: one response per request, abort report held until taken
+  logic ctrl_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      ctrl_open_q <= 1'b0;
+    end else if (ctrl_req_valid_i && ctrl_req_ready_o) begin
+      ctrl_open_q <= 1'b1;
+    end else if (ctrl_rsp_valid_o) begin
+      ctrl_open_q <= 1'b0;
+    end
+  end
+
+  a_ctrl_rsp_open :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) ctrl_rsp_valid_o |-> ctrl_open_q)
+  else $error("control response without an open request");
+
+  a_ctrl_one_open :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) ctrl_open_q |-> !ctrl_req_ready_o)
+  else $error("control request accepted while another is open");
+
+  a_abort_held :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+    abort_valid_o && !abort_ready_i |=> abort_valid_o && $stable(
+      abort_o
+  ))
+  else $error("abort report changed before abort_ready_i");
+
+  // read and write sets
+  logic rw_any;
+  logic w_not_m;
+  logic rw_invalid;
+
+  always_comb begin
+    rw_any     = 1'b0;
+    w_not_m    = 1'b0;
+    rw_invalid = 1'b0;
+    for (int set = 0; set < NumSets; set++) begin
+      for (int way = 0; way < NumWays; way++) begin
+        rw_any = rw_any | line_state[set][way].r | line_state[set][way].w;
+        w_not_m = w_not_m | (line_state[set][way].w && line_state[set][way].mesi != MesiM);
+        rw_invalid = rw_invalid |
+            ((line_state[set][way].r | line_state[set][way].w) && line_state[set][way].mesi == MesiI);
+      end
+    end
+  end
+
+  a_w_is_m :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) !w_not_m)
+  else $error("a W line is not M");
+
+  a_rw_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) !rw_invalid)
+  else $error("an invalid line has R or W");
+
+  a_rw_outside :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+    !tx_active && !victim_hold |-> !rw_any)
+  else $error("R or W set outside a transaction");
+
+  // commit and abort touch no macro, so every enable in their cycles has a client
+  logic [NumWays-1:0] data_clients;
+  logic [        1:0] tag_clients;
+
+  always_comb begin
+    for (int way = 0; way < NumWays; way++) begin
+      data_clients[way] = (snp_data_req && snp_data_way == WayWidth'(way)) ||
+          (fill_data_req && fill_data_way == WayWidth'(way)) ||
+          (ld_data_req && ld_data_way == WayWidth'(way)) ||
+          (dr_data_rd_req && dr_data_rd_way == WayWidth'(way)) ||
+          (dr_data_wr_req && dr_data_wr_way == WayWidth'(way));
+    end
+    tag_clients[0] = ld_tag_req || fill_tag_wr_req;
+    tag_clients[1] = snp_tag_req || fill_tag_wr_req || fill_tag_rd_req || dr_tag_req;
+  end
+
+  a_tx_macro_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+    tx_commit || tx_gang_clear || tx_abort |->
+      (data_enables & ~data_clients) == '0 && (tag_enables & ~tag_clients) == '0)
+  else $error("macro enable without a client in a commit or abort cycle");
+
+  c_tx_commit_macro_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_n)
+    (tx_commit || tx_gang_clear) && data_enables != '0);
+  c_tx_abort_macro_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_n) tx_abort && data_enables != '0);
+`endif
 
 endmodule

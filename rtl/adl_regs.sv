@@ -91,11 +91,10 @@ module adl_regs
     Cfg.SigEnable
   };
 
-  // apb access phase
+  // apb decode, used for writes in the access phase
   logic             access;
   logic             write;
   logic [WordW-1:0] word;
-  logic             aligned;
   logic             mapped;
   logic             writable;
   logic             slverr;
@@ -108,15 +107,38 @@ module adl_regs
     end
   end
 
-  assign access    = psel_i && penable_i && pready_o;
-  assign word      = paddr_i[ApbAddrWidth-1:2];
-  assign aligned   = paddr_i[1:0] == 2'b00;
-  assign mapped    = aligned && word <= RegLastCounter;
-  assign writable  = word == RegControl || word == RegFillError;
-  assign slverr    = !mapped || (pwrite_i && !writable);
-  assign write     = access && pwrite_i && !slverr;
+  assign access   = psel_i && penable_i && pready_o;
+  assign word     = paddr_i[ApbAddrWidth-1:2];
+  assign mapped   = paddr_i[1:0] == 2'b00 && word <= RegLastCounter;
+  assign writable = word == RegControl || word == RegFillError;
+  assign slverr   = !mapped || (pwrite_i && !writable);
+  assign write    = access && pwrite_i && !slverr;
 
-  assign pslverr_o = access && slverr;
+  // read data and error come from flops: the address is decoded in every
+  // selected cycle before the completing one, which is the setup phase, or
+  // the access phase held by pready_o after a reset
+  logic             phase_q;
+  logic [WordW-1:0] read_word_q;
+  logic             read_q;
+  logic             slverr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q     <= 1'b0;
+      read_word_q <= '0;
+      read_q      <= 1'b0;
+      slverr_q    <= 1'b0;
+    end else begin
+      phase_q <= psel_i && (!penable_i || !pready_o);
+      if (psel_i) begin
+        read_word_q <= word;
+        read_q      <= !pwrite_i && mapped;
+        slverr_q    <= slverr;
+      end
+    end
+  end
+
+  assign pslverr_o = phase_q && slverr_q;
 
   // control and fill error
   logic clear_counters;
@@ -200,7 +222,7 @@ module adl_regs
 
   always_comb begin
     read_value = '0;
-    case (word)
+    case (read_word_q)
       RegId: read_value = {IdBlock, IdVersion};
       RegBuild: read_value = BuildValue;
       RegStatus: read_value = ApbDataWidth'({tx_depth_i, 3'b000, tx_active_i});
@@ -210,14 +232,14 @@ module adl_regs
       RegLastAbortLine: read_value = last_line_q[ApbDataWidth-1:0];
       RegLastAbortLineHi: read_value = ApbDataWidth'(last_line_q[LineAddrWidth-1:ApbDataWidth]);
       default: begin
-        if (word >= RegFirstCounter && word <= RegLastCounter) begin
-          read_value = count_q[word-RegFirstCounter];
+        if (read_word_q >= RegFirstCounter && read_word_q <= RegLastCounter) begin
+          read_value = count_q[read_word_q-RegFirstCounter];
         end
       end
     endcase
   end
 
-  assign prdata_o = access && !pwrite_i && mapped ? read_value : '0;
+  assign prdata_o = phase_q && read_q ? read_value : '0;
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) penable_i |-> psel_i)
@@ -243,6 +265,10 @@ module adl_regs
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> access)
   else $error("apb error outside an access phase");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> phase_q && read_word_q == word &&
+      read_q == (!pwrite_i && mapped) && slverr_q == slverr)
+  else $error("apb decode of the access phase does not match its address");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_counters |=> count_q == '0)
   else $error("counters not cleared");

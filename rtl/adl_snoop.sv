@@ -46,8 +46,10 @@ module adl_snoop
     // pipe
     input  logic                     dr_d1_valid_i,
     input  logic [LineAddrWidth-1:0] dr_d1_line_i,
+    input  logic                     dr_d1_tx_i,
     input  logic                     dr_d2_valid_i,
     input  logic [LineAddrWidth-1:0] dr_d2_line_i,
+    input  logic                     dr_d2_tx_i,
     input  logic                     ld_c1_tx_valid_i,
     input  logic [LineAddrWidth-1:0] ld_c1_line_i,
     input  logic                     ld_c2_tx_valid_i,
@@ -81,6 +83,7 @@ module adl_snoop
 
     // transaction control
     input  logic                           tx_commit_i,
+    input  logic                           tx_gang_clear_i,
     output logic                           conflict_valid_o,
     output adl_cause_e                     conflict_cause_o,
     output logic       [LineAddrWidth-1:0] conflict_line_o,
@@ -203,12 +206,18 @@ module adl_snoop
   adl_line_state_t                s1_state;
   adl_mesi_e                      s1_mesi;
   logic                           s1_inval;
-  logic                           s1_drain_match;
+  logic                           s1_d1_match;
+  logic                           s1_d2_match;
   logic                           s1_load_match;
-  logic                           s1_r_hit;
-  logic                           s1_w_hit;
-  logic                           s1_sig_match;
+  logic                           s1_sets_clear;
+  logic                           s1_w_line;
+  logic                           s1_r_raw;
+  logic                           s1_w_raw;
+  logic                           s1_sig_raw;
+  logic                           s1_w;
+  logic                           s1_sig;
   logic                           s1_conflict_raw;
+  logic                           s1_conflict_held;
   logic                           s1_conflict;
   adl_mesi_e                      s1_new_state;
   logic                           s1_update;
@@ -229,36 +238,54 @@ module adl_snoop
   end
 
   // a drain whose row write is granted now leaves the line in M at this edge
-  assign s1_drain_match = dr_d2_valid_i && dr_d2_line_i == s1_line_q;
-  assign s1_mesi = s1_drain_match ? MesiM : s1_state.mesi;
+  assign s1_d1_match = dr_d1_valid_i && dr_d1_line_i == s1_line_q;
+  assign s1_d2_match = dr_d2_valid_i && dr_d2_line_i == s1_line_q;
+  assign s1_mesi = s1_d2_match ? MesiM : s1_state.mesi;
   assign s1_inval = s1_op_q == SnpInval;
 
-  // read and write sets
+  // read and write sets, with transactional loads in c1 and c2 as R and
+  // transactional drains in d1 and d2 as W
   assign s1_load_match = (ld_c1_tx_valid_i && ld_c1_line_i == s1_line_q) ||
                          (ld_c2_tx_valid_i && ld_c2_line_i == s1_line_q);
-  assign s1_r_hit = s1_hit && s1_state.r;
-  assign s1_w_hit = s1_hit && s1_state.w;
-  assign s1_sig_match = Cfg.SigEnable && sig_hit_i;
-  assign s1_conflict_raw = s1_valid_q &&
-                           (s1_w_hit || (s1_inval && (s1_r_hit || s1_load_match || s1_sig_match)));
+  assign s1_w_line = s1_hit && (s1_state.w || (s1_d2_match && dr_d2_tx_i));
+  assign s1_r_raw = (s1_hit && s1_state.r) || s1_load_match;
+  assign s1_w_raw = s1_w_line || (s1_hit && s1_d1_match && dr_d1_tx_i);
+  assign s1_sig_raw = Cfg.SigEnable && sig_hit_i;
+  assign s1_conflict_raw = s1_valid_q && (s1_w_raw || (s1_inval && (s1_r_raw || s1_sig_raw)));
 
-  // the first commit cycle orders the transaction ahead of this snoop
-  assign s1_conflict = s1_conflict_raw && !tx_commit_i;
+  // The pending flag reads only the state flops and the signature. A match
+  // with a load or drain in the pipe is left out, because that access holds
+  // the commit back by itself, and because the drain match would close a loop
+  // through the drain's write grant, victim choice and tx_commit.
+  assign s1_conflict_held = s1_valid_q &&
+                            ((s1_hit && (s1_state.w || (s1_inval && s1_state.r))) ||
+                             (s1_inval && s1_sig_raw));
+
+  // From the first commit cycle on the transaction is ordered ahead of this
+  // snoop, so the sets and the signature count as clear until they clear.
+  assign s1_sets_clear = tx_commit_i || tx_gang_clear_i;
+  assign s1_w = s1_w_raw && !s1_sets_clear;
+  assign s1_sig = s1_sig_raw && !s1_sets_clear;
+  assign s1_conflict = s1_conflict_raw && !s1_sets_clear;
 
   always_comb begin
     s1_new_state = MesiI;
     s1_line_data = 1'b0;
     s1_wb_data   = 1'b0;
     if (s1_hit) begin
-      if (s1_w_hit && !tx_commit_i) begin
+      if (s1_w) begin
+        // The home node holds the value from before the transaction. An M
+        // line matched only by a drain in d1 still holds committed data
+        // (its clean copy is not acknowledged), so that data goes along.
         s1_new_state = MesiI;
+        s1_line_data = s1_mesi == MesiM && !s1_w_line;
       end else begin
         s1_new_state = s1_inval ? MesiI : MesiS;
         s1_line_data = s1_mesi == MesiM;
       end
     end else begin
       // an evicted read-set line stays a sharer, so later writes by others still snoop it
-      s1_new_state = !s1_inval && s1_sig_match && !tx_commit_i ? MesiS : MesiI;
+      s1_new_state = !s1_inval && s1_sig ? MesiS : MesiI;
       s1_wb_data   = snp_wb_hit_i;
     end
   end
@@ -314,7 +341,7 @@ module adl_snoop
   assign conflict_valid_o   = s2_conflict_q;
   assign conflict_cause_o   = s2_cause_q;
   assign conflict_line_o    = conflict_line_q;
-  assign conflict_pending_o = s1_conflict_raw || s2_conflict_q;
+  assign conflict_pending_o = s1_conflict_held || s2_conflict_q;
 
   // responses in acceptance order, snoops ahead of completion acks
   entry_mask_t                  rsp_pick;
@@ -553,20 +580,28 @@ module adl_snoop
     end
   end
 
-  // snoop credits: the full depth after link up, then one per released entry
+  // Snoop credits: the full depth after link up, then one per released entry.
+  // The credit leaves from a flop, so no input port reaches snp_credit_o.
+  logic credit_d;
+  logic credit_q;
+
+  assign credit_d = link_up_i && !tag_starved_i && owed_q != '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_q <= OwedW'(Entries);
+      owed_q   <= OwedW'(Entries);
+      credit_q <= 1'b0;
     end else begin
-      owed_q <= owed_q + release_count - OwedW'(snp_credit_o);
+      owed_q   <= owed_q + release_count - OwedW'(credit_d);
+      credit_q <= credit_d;
     end
   end
 
-  assign snp_credit_o = link_up_i && !tag_starved_i && owed_q != '0;
+  assign snp_credit_o = credit_q;
 
-  // a drain in d1 is cancelled by s2 and an mshr match changes no outcome
+  // an mshr match changes no outcome
   logic unused_inputs;
-  assign unused_inputs = ^{dr_d1_valid_i, dr_d1_line_i, snp_mshr_hit_i};
+  assign unused_inputs = snp_mshr_hit_i;
 
   // assertions
   logic        [Entries-1:0][AgeW-1:0] rsp_age_q;
@@ -619,7 +654,7 @@ module adl_snoop
   else $error("snoop received without a free entry");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    OwedW'(busy_count) + owed_q <= OwedW'(Entries))
+    OwedW'(busy_count) + owed_q + OwedW'(credit_q) <= OwedW'(Entries))
   else $error("snoop credit count exceeds the queue depth");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -671,6 +706,29 @@ module adl_snoop
     rsp_valid_o && rsp_snoop_q |-> busy_q[rsp_entry_q] && !rsp_done_q[rsp_entry_q])
   else $error("second SNP_RSP for one snoop");
 
+  // a conflict reaches s2 with its line
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_conflict |=> conflict_valid_o && conflict_line_o == $past(
+      s1_line_q
+  ))
+  else $error("s1 conflict not passed on in s2");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conflict_valid_o |-> conflict_cause_o inside {CauseConflict, CauseNontxConflict})
+  else $error("conflict with a cause other than a conflict");
+
+  // write-set lines are answered invalid, and their data stays in the block
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_w_line && !s1_sets_clear |->
+    s1_new_state == MesiI && !s1_line_data && !s1_wb_data)
+  else $error("write-set line answered valid or with data");
+
+  // the pipe writes transactionally only into E lines and lines of the write set
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_hit && s1_d2_match && dr_d2_tx_i |->
+    !(s1_state.mesi == MesiM && !s1_state.w))
+  else $error("transactional drain into an M line outside the write set");
+
   // snoop outcomes by line state and op
   c_snoop_m_shared :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -718,7 +776,56 @@ module adl_snoop
     s1_valid_q && dr_d1_valid_i && dr_d1_line_i == s1_line_q);
 
   c_snoop_s1_drain_d2 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q && s1_drain_match);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q && s1_d2_match);
+
+  // transactional outcomes
+  c_snoop_inval_r :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_inval && s1_hit && s1_state.r && !s1_state.w && s1_conflict);
+
+  c_snoop_shared_r :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && !s1_inval && s1_hit && s1_state.r && !s1_w && !s1_sets_clear);
+
+  c_snoop_w_shared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && !s1_inval && s1_w_line && s1_conflict);
+
+  c_snoop_w_inval :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_inval && s1_w_line && s1_conflict);
+
+  c_snoop_load_match :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_inval && s1_load_match && s1_conflict);
+
+  c_snoop_drain_d1_tx :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_hit && s1_d1_match && dr_d1_tx_i && s1_conflict);
+
+  c_snoop_drain_d2_tx :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_hit && s1_d2_match && dr_d2_tx_i && s1_conflict);
+
+  c_snoop_commit_masked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_conflict_raw && s1_sets_clear);
+
+  c_snoop_conflict_req_tx :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s1_conflict && s1_req_tx_q);
+
+  c_snoop_conflict_req_plain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s1_conflict && !s1_req_tx_q);
+
+  if (Cfg.SigEnable) begin : gen_sig_covers
+    c_snoop_sig_shared :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_valid_q && !s1_inval && !s1_hit && s1_sig);
+
+    c_snoop_sig_inval :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_valid_q && s1_inval && !s1_hit && s1_sig && s1_conflict);
+  end
 
   // credits
   c_snoop_credit_held :

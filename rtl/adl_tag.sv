@@ -342,6 +342,7 @@ module adl_tag
   end
 
   logic [NumSets-1:0][NumWays-1:0] invalid_with_rw;
+  logic [NumSets-1:0][NumWays-1:0] written_not_m;
 
   always_comb begin
     /*verilator unroll_disable*/
@@ -350,6 +351,7 @@ module adl_tag
       for (int way = 0; way < NumWays; way++) begin
         line_state_o[set][way] = '{mesi: mesi_q[set][way], r: r_q[set][way], w: w_q[set][way]};
         invalid_with_rw[set][way] = (mesi_q[set][way] == MesiI) && (r_q[set][way] || w_q[set][way]);
+        written_not_m[set][way] = w_q[set][way] && (mesi_q[set][way] != MesiM);
       end
     end
   end
@@ -485,6 +487,19 @@ module adl_tag
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|invalid_with_rw))
   else $error("invalid line with R or W set");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(|written_not_m))
+  else $error("line with W set is not M");
+
+  // a W line never has a clean copy in flight, and only a commit lowers it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(clean_ack_valid_i && w_q[clean_ack_set_i][clean_ack_way_i]))
+  else $error("clean ack of a line with W set");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snp_update_valid_i && snp_update_state_i == MesiS &&
+                   w_q[snp_update_set_i][snp_update_way_i] |-> tx_gang_clear_i)
+  else $error("snoop downgrade of a W line outside the commit");
+
   // a fill installs a line that no other valid way of its set holds
   logic [NumWays-1:0] install_clash;
 
@@ -525,6 +540,32 @@ module adl_tag
       snp_update_way_i
   )] inside {MesiI, MesiS})
   else $error("line above S after a snoop update to S");
+
+  // read and write sets
+  c_tag_touch_r :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ld_touch_valid_i && ld_touch_tx_i && !r_q[ld_touch_set_i][ld_touch_way_i]);
+
+  c_tag_fill_r :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fill_wr_gnt && fill_tag_wr_r_i);
+
+  c_tag_drain_w :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    dr_write_valid_i && dr_write_tx_i && !w_q[dr_write_set_i][dr_write_way_i]);
+
+  c_tag_clean_ack_m :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    clean_ack_valid_i && mesi_q[clean_ack_set_i][clean_ack_way_i] == MesiM);
+
+  c_tag_gang_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tx_gang_clear_i && |w_q && |r_q);
+
+  c_tag_gang_inval :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tx_gang_inval_i && |w_q && |r_q);
+
+  c_tag_gang_inval_drain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_gang_inval_i && dr_write_valid_i && dr_write_tx_i);
 
   // copy 1 starvation
   c_tag_starved_fill :

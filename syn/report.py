@@ -29,7 +29,9 @@ def parse(path):
             blocks[current].append(line)
             continue
         fields = line.split()
-        if len(fields) == 2 and fields[0] in COUNTS + ("stage",):
+        if len(fields) == 2 and fields[0] in ("io_inputs", "io_paths") and fields[1].isdigit():
+            values[fields[0]] = int(fields[1])
+        elif len(fields) == 2 and fields[0] in COUNTS + ("stage",):
             values[fields[0]] = fields[1]
         elif len(fields) == 2 and fields[0] == "routed":
             values["routed"] = fields[1]
@@ -41,6 +43,18 @@ def parse(path):
     for key in COUNTS + ("stage",):
         if key not in values:
             problems.append(f"no {key} count")
+    if "io_inputs" not in values or "io_paths" not in values or ("io_paths", "all") not in blocks:
+        problems.append("no input-to-output path section")
+    elif values["io_inputs"] == 0:
+        problems.append("the input-to-output check saw no input port")
+    else:
+        endpoints = [line.split()[1] for line in blocks[("io_paths", "all")]
+                     if line.startswith("endpoint ")]
+        if len(endpoints) != values["io_paths"]:
+            problems.append("input-to-output path count does not match its endpoint list")
+        if values["io_paths"] != 0:
+            problems.append(f"{values['io_paths']} output(s) reached from an input port through "
+                            f"logic alone: {', '.join(endpoints[:20])}")
     for corner in CORNERS:
         for key in SLACKS:
             if (key, corner) not in values:
@@ -112,6 +126,8 @@ def main():
                 print(f"{name}: router DRC errors {drc}")
                 failed |= drc != 0
 
+        print(f"{name}: no path from an input port to an output port "
+              f"({values['io_inputs']} input ports checked)")
         for corner in CORNERS:
             keys = [("setup_paths", corner)]
             if values["stage"] == "final":

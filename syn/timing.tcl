@@ -71,4 +71,22 @@ if { $stage ne "synth" } {
     emit "end hold_paths $corner"
   }
 }
+# paths from an input port to an output port through logic alone; every port
+# is registered on at least one side, so the list must be empty (the clock is
+# left out, and the flops' asynchronous clear arcs are off in OpenSTA)
+set io_inputs [all_inputs -no_clocks]
+set io_ends [find_timing_paths -from $io_inputs -to [all_outputs] -path_delay max \
+  -unconstrained -group_path_count 100000 -endpoint_path_count 1]
+emit "io_inputs [llength $io_inputs]"
+emit "io_paths [llength $io_ends]"
+emit "begin io_paths all"
+foreach end $io_ends {
+  emit "endpoint [get_full_name [[$end path] pin]]"
+}
+if { [llength $io_ends] > 0 } {
+  report_checks -from $io_inputs -to [all_outputs] -path_delay max -unconstrained \
+    -format full -digits 1 >> $report_file
+}
+emit "end io_paths all"
+
 emit "done"

@@ -25,8 +25,10 @@ module fv_snoop
 
     input logic                     dr_d1_valid_i,
     input logic [LineAddrWidth-1:0] dr_d1_line_i,
+    input logic                     dr_d1_tx_i,
     input logic                     dr_d2_valid_i,
     input logic [LineAddrWidth-1:0] dr_d2_line_i,
+    input logic                     dr_d2_tx_i,
     input logic                     ld_c1_tx_valid_i,
     input logic [LineAddrWidth-1:0] ld_c1_line_i,
     input logic                     ld_c2_tx_valid_i,
@@ -42,7 +44,8 @@ module fv_snoop
     input logic [ MshrIdW-1:0] comp_ack_id_i,
     input logic [SetWidth-1:0] victim_set_i,
     input logic                sig_hit_i,
-    input logic                tx_commit_i
+    input logic                tx_commit_i,
+    input logic                tx_gang_clear_i
 );
 
   localparam int unsigned RspBound = 8;
@@ -108,8 +111,10 @@ module fv_snoop
       .snp_data_rdata_i  (snp_data_rdata_i),
       .dr_d1_valid_i     (dr_d1_valid_i),
       .dr_d1_line_i      (dr_d1_line_i),
+      .dr_d1_tx_i        (dr_d1_tx_i),
       .dr_d2_valid_i     (dr_d2_valid_i),
       .dr_d2_line_i      (dr_d2_line_i),
+      .dr_d2_tx_i        (dr_d2_tx_i),
       .ld_c1_tx_valid_i  (ld_c1_tx_valid_i),
       .ld_c1_line_i      (ld_c1_line_i),
       .ld_c2_tx_valid_i  (ld_c2_tx_valid_i),
@@ -137,6 +142,7 @@ module fv_snoop
       .sig_probe_line_o  (sig_probe_line),
       .sig_hit_i         (sig_hit_i),
       .tx_commit_i       (tx_commit_i),
+      .tx_gang_clear_i   (tx_gang_clear_i),
       .conflict_valid_o  (conflict_valid),
       .conflict_cause_o  (conflict_cause),
       .conflict_line_o   (conflict_line),
@@ -236,19 +242,23 @@ module fv_snoop
 
   // one accepted snoop, picked by watch_i, is followed from acceptance to its
   // SNP_RSP and then until its id is used again
-  logic                           watch_busy_q;
-  logic                           watch_done_q;
-  logic        [SnoopIdWidth-1:0] watch_id_q;
-  adl_snp_op_e                    watch_op_q;
-  logic        [    SetWidth-1:0] watch_set_q;
-  logic        [        AgeW-1:0] watch_age_q;
-  logic                           watch_hit_q;
-  logic        [    WayWidth-1:0] watch_way_q;
-  logic        [      EntryW-1:0] watch_entry_q;
-  logic                           watch_start;
-  logic                           watch_rsp;
-  logic                           watch_reuse;
-  logic        [    WayWidth-1:0] hit_way;
+  logic                            watch_busy_q;
+  logic                            watch_done_q;
+  logic        [ SnoopIdWidth-1:0] watch_id_q;
+  adl_snp_op_e                     watch_op_q;
+  logic        [     SetWidth-1:0] watch_set_q;
+  logic        [         AgeW-1:0] watch_age_q;
+  logic                            watch_hit_q;
+  logic        [     WayWidth-1:0] watch_way_q;
+  logic        [       EntryW-1:0] watch_entry_q;
+  logic        [LineAddrWidth-1:0] watch_line_q;
+  logic                            watch_req_tx_q;
+  logic                            watch_conflict_q;
+  logic                            watch_w_line_q;
+  logic                            watch_start;
+  logic                            watch_rsp;
+  logic                            watch_reuse;
+  logic        [     WayWidth-1:0] hit_way;
 
   assign watch_start = snp_valid_i && watch_i && !watch_busy_q;
   assign watch_rsp   = watch_busy_q && rsp_valid && rsp.op == RspSnoop && rsp.id == watch_id_q;
@@ -262,6 +272,40 @@ module fv_snoop
       end
     end
   end
+
+  // Conflict of the watched snoop in its S1 cycle, from the rules of the
+  // interface: SNP_INVAL on R, any snoop on W, SNP_INVAL on a signature hit,
+  // with transactional loads in C1 and C2 as R and transactional drains in D1
+  // and D2 as W, and nothing from the first commit cycle on.
+  adl_line_state_t s1_hit_state;
+  logic            s1_sets_seen;
+  logic            s1_r_expected;
+  logic            s1_w_line_expected;
+  logic            s1_w_expected;
+  logic            s1_conflict_expected;
+
+  always_comb begin
+    s1_hit_state = '0;
+    for (int w = 0; w < NumWays; w++) begin
+      if (snp_tag_hit_way_i[w]) begin
+        s1_hit_state = line_state_i[line_set(watch_line_q)][w];
+      end
+    end
+  end
+
+  assign s1_sets_seen = !tx_commit_i && !tx_gang_clear_i;
+  assign s1_r_expected = (|snp_tag_hit_way_i && s1_hit_state.r) ||
+                         (ld_c1_tx_valid_i && ld_c1_line_i == watch_line_q) ||
+                         (ld_c2_tx_valid_i && ld_c2_line_i == watch_line_q) ||
+                         (SigBuild && sig_hit_i);
+  assign s1_w_line_expected = s1_sets_seen && |snp_tag_hit_way_i &&
+                              (s1_hit_state.w ||
+                               (dr_d2_valid_i && dr_d2_tx_i && dr_d2_line_i == watch_line_q));
+  assign s1_w_expected = s1_w_line_expected ||
+                         (|snp_tag_hit_way_i && dr_d1_valid_i && dr_d1_tx_i &&
+                          dr_d1_line_i == watch_line_q);
+  assign s1_conflict_expected = s1_sets_seen &&
+                                (s1_w_expected || (watch_op_q == SnpInval && s1_r_expected));
 
   // snoop ids in use, as the home node sees them
   logic [2**SnoopIdWidth-1:0] ids_busy_q;
@@ -293,6 +337,10 @@ module fv_snoop
       watch_hit_q <= 1'b0;
       watch_way_q <= '0;
       watch_entry_q <= '0;
+      watch_line_q <= '0;
+      watch_req_tx_q <= 1'b0;
+      watch_conflict_q <= 1'b0;
+      watch_w_line_q <= 1'b0;
     end else begin
       if (watch_start) begin
         watch_busy_q <= 1'b1;
@@ -303,6 +351,10 @@ module fv_snoop
         watch_age_q <= AgeW'(1);
         watch_hit_q <= 1'b0;
         watch_entry_q <= u_dut.alloc_entry;
+        watch_line_q <= snp_i.addr;
+        watch_req_tx_q <= snp_i.req_tx;
+        watch_conflict_q <= 1'b0;
+        watch_w_line_q <= 1'b0;
       end else if (watch_busy_q) begin
         if (watch_age_q != '1) begin
           watch_age_q <= watch_age_q + 1'b1;
@@ -310,6 +362,8 @@ module fv_snoop
         if (watch_age_q == AgeW'(1)) begin
           watch_hit_q <= |snp_tag_hit_way_i;
           watch_way_q <= hit_way;
+          watch_conflict_q <= s1_conflict_expected;
+          watch_w_line_q <= s1_w_line_expected;
         end
         if (watch_rsp) begin
           watch_busy_q <= 1'b0;
@@ -348,6 +402,33 @@ module fv_snoop
                snp_update_set == watch_set_q && snp_update_way == watch_way_q))
   );
 
+  // the conflict reaches adl_txc two cycles after acceptance, with its cause and line
+  fv_assert p_conflict_time (
+      .rst_ni(rst_ni),
+      .cond_i(!(watch_busy_q && watch_age_q == AgeW'(2)) ||
+              (conflict_valid == watch_conflict_q &&
+               (!watch_conflict_q ||
+                (conflict_line == watch_line_q &&
+                 conflict_cause == (watch_req_tx_q ? CauseConflict : CauseNontxConflict)))))
+  );
+
+  // conflict_pending covers a conflict on the state flops or the signature in
+  // S1 and every conflict in S2
+  fv_assert p_conflict_pending (
+      .rst_ni(rst_ni),
+      .cond_i(!(watch_busy_q && watch_age_q == AgeW'(1) && s1_sets_seen &&
+                |snp_tag_hit_way_i && (s1_hit_state.w ||
+                                       (watch_op_q == SnpInval && s1_hit_state.r))) &&
+              !(watch_busy_q && watch_age_q == AgeW'(2) && watch_conflict_q) ||
+              conflict_pending)
+  );
+
+  // a line of the write set is answered invalid without data
+  fv_assert p_write_set_rsp (
+      .rst_ni(rst_ni),
+      .cond_i(!(watch_rsp && watch_w_line_q) || (rsp.state == MesiI && !rsp.data))
+  );
+
   // reachability of the cases above
   fv_cover c_inval_hit_answered (
       .rst_ni(rst_ni),
@@ -357,6 +438,16 @@ module fv_snoop
   fv_cover c_answer_with_data (
       .rst_ni(rst_ni),
       .cond_i(watch_rsp && rsp.data && u_dut.busy_q == '1)
+  );
+
+  fv_cover c_conflict_write_set (
+      .rst_ni(rst_ni),
+      .cond_i(watch_rsp && watch_w_line_q)
+  );
+
+  fv_cover c_conflict_read_set (
+      .rst_ni(rst_ni),
+      .cond_i(watch_busy_q && watch_age_q == AgeW'(2) && conflict_valid && !watch_w_line_q)
   );
 
   fv_cover c_ack_behind_snoop (
@@ -399,7 +490,8 @@ module fv_snoop
 
   fv_assert l_snoop_credits (
       .rst_ni(rst_ni),
-      .cond_i(CreditW'(u_dut.owed_q) + snp_credits_q + CreditW'(busy_count) == CreditW'(Entries) &&
+      .cond_i(CreditW'(u_dut.owed_q) + CreditW'(u_dut.credit_q) + snp_credits_q +
+              CreditW'(busy_count) == CreditW'(Entries) &&
               snp_credits_q <= CreditW'(Entries) && CreditW'(u_dut.owed_q) <= CreditW'(Entries))
   );
 
@@ -410,7 +502,7 @@ module fv_snoop
 
   fv_assert l_link_before_snoop (
       .rst_ni(rst_ni),
-      .cond_i((snp_credits_q == '0 && u_dut.busy_q == '0) || link_age_q != '0)
+      .cond_i((snp_credits_q == '0 && !u_dut.credit_q && u_dut.busy_q == '0) || link_age_q != '0)
   );
 
   fv_assert l_s1_after_link (

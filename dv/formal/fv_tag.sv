@@ -183,6 +183,31 @@ module fv_tag
       .cond_i(!snp_update_valid_i || snp_update_state_i == MesiS || snp_update_state_i == MesiI)
   );
 
+  // Transaction contract: a load touches only a valid line, commit and abort
+  // never meet, a W line has no clean copy in flight, a drain write never
+  // meets a clean ack of its line, the pipe cancels a drain write to a line
+  // that the snoop changes, and the snoop unit lowers a W line to S only in
+  // the commit's second cycle.
+  fv_assume u_touch_valid (
+      .cond_i(!ld_touch_valid_i || line_state[ld_touch_set_i][ld_touch_way_i].mesi != MesiI)
+  );
+  fv_assume u_gang_once (.cond_i(!(tx_gang_clear_i && tx_gang_inval_i)));
+  fv_assume u_clean_not_written (
+      .cond_i(!clean_ack_valid_i || !line_state[clean_ack_set_i][clean_ack_way_i].w)
+  );
+  fv_assume u_drain_not_acked (
+      .cond_i(!(dr_write_valid_i && clean_ack_valid_i && dr_write_set_i == clean_ack_set_i &&
+                dr_write_way_i == clean_ack_way_i))
+  );
+  fv_assume u_drain_not_snooped (
+      .cond_i(!(dr_write_valid_i && snp_update_valid_i && dr_write_set_i == snp_update_set_i &&
+                dr_write_way_i == snp_update_way_i))
+  );
+  fv_assume u_snoop_shared_written (
+      .cond_i(!snp_update_valid_i || snp_update_state_i != MesiS ||
+              !line_state[snp_update_set_i][snp_update_way_i].w || tx_gang_clear_i)
+  );
+
   // one line is never held in two valid ways of a set, in either copy
   logic [NumWays-1:0][NumWays-1:0] twice;
   logic [NumWays-1:0]              copies_differ;
@@ -225,6 +250,68 @@ module fv_tag
       .cond_i(!fill_rd_q || held_q)
   );
 
+  // W implies M, and R or W implies a valid line, on the lines of the
+  // watched set, which the solver picks freely
+  logic [NumWays-1:0] written_not_m;
+  logic [NumWays-1:0] marked_invalid;
+  logic [NumWays-1:0] marked;
+
+  always_comb begin
+    for (int way = 0; way < NumWays; way++) begin
+      written_not_m[way] = line_state[watch_set][way].w && line_state[watch_set][way].mesi != MesiM;
+      marked_invalid[way] = (line_state[watch_set][way].r || line_state[watch_set][way].w) &&
+                            line_state[watch_set][way].mesi == MesiI;
+      marked[way] = line_state[watch_set][way].r || line_state[watch_set][way].w;
+    end
+  end
+
+  fv_assert p_written_is_m (
+      .rst_ni(rst_ni),
+      .cond_i(written_not_m == '0)
+  );
+
+  fv_assert p_marked_is_valid (
+      .rst_ni(rst_ni),
+      .cond_i(marked_invalid == '0)
+  );
+
+  // after a commit or an abort edge no line of the watched set is marked,
+  // and after an abort its lines that had W are invalid
+  logic               gang_q;
+  logic               inval_q;
+  logic [NumWays-1:0] watch_written_q;
+  logic [NumWays-1:0] watch_invalid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gang_q          <= 1'b0;
+      inval_q         <= 1'b0;
+      watch_written_q <= '0;
+    end else begin
+      gang_q  <= tx_gang_clear_i || tx_gang_inval_i;
+      inval_q <= tx_gang_inval_i;
+      for (int w = 0; w < NumWays; w++) begin
+        watch_written_q[w] <= line_state[watch_set][w].w;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      watch_invalid[w] = line_state[watch_set][w].mesi == MesiI;
+    end
+  end
+
+  fv_assert p_gang_clears (
+      .rst_ni(rst_ni),
+      .cond_i(!gang_q || marked == '0)
+  );
+
+  fv_assert p_abort_invalidates (
+      .rst_ni(rst_ni),
+      .cond_i(!inval_q || (watch_written_q & ~watch_invalid) == '0)
+  );
+
   // reachability
   logic [NumWays-1:0] watch_valid;
 
@@ -244,6 +331,11 @@ module fv_tag
       .cond_i(fill_tag_wr_gnt && fill_tag_wr_set_i == watch_set &&
               watch_valid[fill_tag_wr_way_i] &&
               fill_tag_rd_tags[fill_tag_wr_way_i] == fill_tag_wr_tag_i)
+  );
+
+  fv_cover c_abort_written (
+      .rst_ni(rst_ni),
+      .cond_i(inval_q && watch_written_q != '0)
   );
 
   fv_cover c_snoop_inval_owned (

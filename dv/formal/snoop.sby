@@ -12,7 +12,8 @@ cover: mode cover
 cover: depth 16
 
 [engines]
-smtbmc yices
+# yices did not finish the base case of the conflict checks in 30 minutes, bitwuzla takes about one
+smtbmc bitwuzla
 
 [script]
 # yosys cannot read the concurrent assertions of the units, so the units are

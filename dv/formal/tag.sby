@@ -9,7 +9,8 @@ cover: mode cover
 cover: depth 8
 
 [engines]
-smtbmc yices
+# bitwuzla proves the read and write set checks in about two thirds of the time yices takes
+smtbmc bitwuzla
 
 [script]
 # yosys cannot read the concurrent assertions of the units, so the units are

@@ -3,6 +3,7 @@
 
 import pathlib
 import random
+import sys
 
 SEED = 0x5AD1A
 HASHES = 4
@@ -49,7 +50,15 @@ def main():
         lines.append(",\n".join(values))
         lines.append(f"    }}{separator}")
     lines += ["  };", "", "endpackage", ""]
-    OUTPUT.write_text("\n".join(lines))
+    text = "\n".join(lines)
+    # --check compares the committed package with the generated text
+    if "--check" in sys.argv[1:]:
+        if OUTPUT.read_text() != text:
+            print(f"{OUTPUT.name} differs from the generator output")
+            sys.exit(1)
+        print(f"{OUTPUT.name} matches the generator output")
+        return
+    OUTPUT.write_text(text)
 
 
 if __name__ == "__main__":

@@ -196,6 +196,15 @@ module tb_regs;
 
   // event stimulus, changed after each edge
   bit events_on = 1'b0;
+  bit directed_commit = 1'b0;
+  bit fill_error_pulse = 1'b0;
+  bit directed_abort = 1'b0;
+  adl_cause_e directed_cause = CauseNone;
+  logic [AbortCodeWidth-1:0] directed_code = '0;
+  logic [LineAddrWidth-1:0] directed_line = '0;
+  bit directed_gate = 1'b0;
+  bit directed_active = 1'b0;
+  logic [DepthWidth-1:0] directed_depth = '0;
   int density = 50;
   int busy_level = 0;
 
@@ -217,18 +226,21 @@ module tb_regs;
       tx_active <= 1'($urandom);
       tx_depth <= 3'($urandom);
     end else begin
-      commit_event     <= 1'b0;
-      abort_event      <= 1'b0;
-      fill_error_event <= 1'b0;
+      commit_event     <= directed_commit;
+      abort_event      <= directed_abort;
+      abort_cause      <= directed_cause;
+      abort_code       <= directed_code;
+      conflict_line    <= directed_line;
+      fill_error_event <= fill_error_pulse;
       store_drop_event <= 1'b0;
       ld_accept        <= 1'b0;
       st_accept        <= 1'b0;
       data_enables     <= '0;
       tag_enables      <= '0;
-      gate_en          <= 1'b0;
+      gate_en          <= directed_gate;
       mshr_busy        <= MshrBusyW'(busy_level);
-      tx_active        <= 1'b0;
-      tx_depth         <= '0;
+      tx_active        <= directed_active;
+      tx_depth         <= directed_depth;
     end
   end
 
@@ -493,6 +505,303 @@ module tb_regs;
       if (!used[name]) fail($sformatf("header define %s is not in the map", name));
   endtask
 
+  // sw/adl_regs.h compiled into adl_regs_header.c, compared with the RTL through APB
+  import "DPI-C" function int adl_header_count();
+  import "DPI-C" function int adl_header_span();
+  import "DPI-C" function string adl_header_name(input int index);
+  import "DPI-C" function int adl_header_offset(input int index);
+  import "DPI-C" function int adl_header_access(input int index);
+  import "DPI-C" function int adl_header_fixed_reset(input int index);
+  import "DPI-C" function int unsigned adl_header_reset(input int index);
+  import "DPI-C" function int adl_header_abort_offset(input int cause);
+  import "DPI-C" function int adl_header_access_code(input int which);
+
+  // event pulses of the given length, driven from the next rising edge
+  task automatic pulse(ref bit event_bit, input int cycles);
+    @(negedge clk);
+    event_bit = 1'b1;
+    idle(cycles);
+    event_bit = 1'b0;
+    idle(2);
+  endtask
+
+  task automatic check_compiled_header();
+    int count, span, offset, access, code_ro, code_rw, code_w1c;
+    bit rtl_mapped[1024];
+    int header_at [1024];
+    logic [31:0] rdata, expected, prior;
+    bit err;
+    string cause_names[7] = '{
+        "",
+        "ABORTS_CONFLICT",
+        "ABORTS_CAPACITY",
+        "ABORTS_EXPLICIT",
+        "ABORTS_NESTING",
+        "ABORTS_NONTX_CONFLICT",
+        "ABORTS_INTERRUPT"
+    };
+
+    count = adl_header_count();
+    span = adl_header_span();
+    code_ro = adl_header_access_code(0);
+    code_rw = adl_header_access_code(1);
+    code_w1c = adl_header_access_code(2);
+    if (count == 0) fail("compiled header lists no register");
+
+    // the words the RTL decodes
+    for (int w = 0; w < 1024; w++) begin
+      apb(1'b0, 12'(4 * w), 32'h0, rdata, err, expected);
+      rtl_mapped[w] = !err;
+      header_at[w]  = -1;
+    end
+
+    // every header register is decoded by the RTL, once, below the span
+    for (int i = 0; i < count; i++) begin
+      offset = adl_header_offset(i);
+      if (offset < 0 || offset >= span || offset % 4 != 0) begin
+        fail($sformatf(
+             "compiled header: %s at 0x%03h outside the span 0x%03h",
+             adl_header_name(
+                 i
+             ),
+             offset,
+             span
+             ));
+        continue;
+      end
+      if (header_at[offset/4] >= 0) begin
+        fail($sformatf(
+             "compiled header: %s and %s share 0x%03h",
+             adl_header_name(
+                 i
+             ),
+             adl_header_name(
+                 header_at[offset/4]
+             ),
+             offset
+             ));
+      end
+      header_at[offset/4] = i;
+      if (!rtl_mapped[offset/4]) begin
+        fail($sformatf(
+             "compiled header: %s at 0x%03h is not decoded by the RTL", adl_header_name(i), offset
+             ));
+      end
+    end
+
+    // and every word the RTL decodes is in the header
+    for (int w = 0; w < 1024; w++) begin
+      if (rtl_mapped[w] && header_at[w] < 0) begin
+        fail($sformatf("compiled header: the RTL decodes 0x%03h, which the header lacks", 4 * w));
+      end
+      if (rtl_mapped[w] != (4 * w < span)) begin
+        fail($sformatf(
+             "compiled header: 0x%03h decoded %0b against the span 0x%03h",
+             4 * w,
+             rtl_mapped[w],
+             span
+             ));
+      end
+    end
+
+    // reset values, counters hold zero at reset and CYCLES counts from there
+    do_reset();
+    for (int i = 0; i < count; i++) begin
+      offset = adl_header_offset(i);
+      apb(1'b0, 12'(offset), 32'h0, rdata, err, expected);
+      if (adl_header_name(i) == "CYCLES") begin
+        if (adl_header_reset(i) != 0 || rdata !== expected) begin
+          fail($sformatf(
+               "compiled header: CYCLES reset %0d, read %0d, model %0d",
+               adl_header_reset(
+                   i
+               ),
+               rdata,
+               expected
+               ));
+        end
+      end else if (adl_header_fixed_reset(i) != 0 && rdata !== adl_header_reset(i)) begin
+        fail($sformatf(
+             "compiled header: %s reset 0x%08h, the RTL reads 0x%08h",
+             adl_header_name(
+                 i
+             ),
+             adl_header_reset(
+                 i
+             ),
+             rdata
+             ));
+      end
+    end
+
+    // access types: read-only writes fail and change nothing, others are taken
+    for (int i = 0; i < count; i++) begin
+      offset = adl_header_offset(i);
+      access = adl_header_access(i);
+      if (access != code_ro && access != code_rw && access != code_w1c) begin
+        fail($sformatf("compiled header: %s has access code %0d", adl_header_name(i), access));
+      end
+      apb(1'b0, 12'(offset), 32'h0, prior, err, expected);
+      write_expect(12'(offset), access == code_w1c ? 32'h0 : 32'hFFFF_FFFE, access == code_ro, {
+                   "compiled header ", adl_header_name(i)});
+      read_check(12'(offset), {"compiled header ", adl_header_name(i), " after write"});
+      if (access == code_w1c) begin
+        pulse(fill_error_pulse, 1);
+        apb(1'b0, 12'(offset), 32'h0, prior, err, expected);
+        write_expect(12'(offset), 32'h0, 1'b0, "compiled header W1C zero");
+        apb(1'b0, 12'(offset), 32'h0, rdata, err, expected);
+        if (prior == 0 || rdata !== prior) begin
+          fail($sformatf(
+               "compiled header: %s W1C zero write 0x%08h to 0x%08h",
+               adl_header_name(
+                   i
+               ),
+               prior,
+               rdata
+               ));
+        end
+        write_expect(12'(offset), 32'hFFFF_FFFF, 1'b0, "compiled header W1C ones");
+        apb(1'b0, 12'(offset), 32'h0, rdata, err, expected);
+        if (rdata !== 32'h0)
+          fail($sformatf("compiled header: %s not cleared by ones", adl_header_name(i)));
+      end
+    end
+
+    // each cause counts at the offset the header gives it
+    do_reset();
+    for (int cause = 1; cause < 7; cause++) begin
+      int index = -1;
+      offset = adl_header_abort_offset(cause);
+      for (int i = 0; i < count; i++) if (adl_header_name(i) == cause_names[cause]) index = i;
+      if (index < 0 || adl_header_offset(index) != offset) begin
+        fail($sformatf(
+             "compiled header: cause %0d counter at 0x%03h, named 0x%03h",
+             cause,
+             offset,
+             index < 0 ? -1 : adl_header_offset(
+                 index
+             )
+             ));
+      end
+      directed_cause = adl_cause_e'(cause);
+      pulse(directed_abort, cause + 2);
+      apb(1'b0, 12'(offset), 32'h0, rdata, err, expected);
+      if (err || rdata !== 32'(cause + 2)) begin
+        fail($sformatf(
+             "compiled header: %s read %0d after %0d aborts", cause_names[cause], rdata, cause + 2
+             ));
+      end
+    end
+    directed_cause = CauseNone;
+    $display("compiled header: %0d registers, span 0x%03h, checked against the RTL", count, span);
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    idle(3);
+  endtask
+
+  // transaction registers with known values
+  task automatic check_tx_registers();
+    logic [31:0] rdata, expected;
+    bit err;
+    logic [LineAddrWidth-1:0] line;
+
+    do_reset();
+
+    // STATUS follows the transaction state
+    directed_active = 1'b1;
+    directed_depth  = 3'd5;
+    idle(2);
+    apb(1'b0, 12'h008, 32'h0, rdata, err, expected);
+    if (rdata !== 32'h0000_0051) fail($sformatf("STATUS at depth 5 read 0x%08h", rdata));
+    directed_active = 1'b0;
+    directed_depth  = 3'd0;
+    idle(2);
+    apb(1'b0, 12'h008, 32'h0, rdata, err, expected);
+    if (rdata !== 32'h0) fail($sformatf("STATUS idle read 0x%08h", rdata));
+
+    // explicit abort: cause and code, no line
+    directed_cause = CauseExplicit;
+    directed_code  = 8'hA5;
+    directed_line  = 38'h2A_1234_5678;
+    pulse(directed_abort, 1);
+    apb(1'b0, 12'h014, 32'h0, rdata, err, expected);
+    if (rdata !== 32'h0000_A503) fail($sformatf("LAST_ABORT after explicit read 0x%08h", rdata));
+    apb(1'b0, 12'h018, 32'h0, rdata, err, expected);
+    if (rdata !== 32'h0) fail("LAST_ABORT_LINE after explicit abort");
+
+    // conflict: the snooped line in both words
+    directed_cause = CauseNontxConflict;
+    directed_code  = 8'h00;
+    pulse(directed_abort, 1);
+    apb(1'b0, 12'h014, 32'h0, rdata, err, expected);
+    if (rdata !== 32'h0000_0005) fail($sformatf("LAST_ABORT after conflict read 0x%08h", rdata));
+    apb(1'b0, 12'h018, 32'h0, rdata, err, expected);
+    if (rdata !== 32'h1234_5678) fail($sformatf("LAST_ABORT_LINE read 0x%08h", rdata));
+    apb(1'b0, 12'h01C, 32'h0, rdata, err, expected);
+    if (rdata !== 32'h0000_002A) fail($sformatf("LAST_ABORT_LINE_HI read 0x%08h", rdata));
+
+    // a later capacity abort clears the line
+    directed_cause = CauseCapacity;
+    pulse(directed_abort, 1);
+    apb(1'b0, 12'h018, 32'h0, rdata, err, expected);
+    line = {6'h0, rdata};
+    apb(1'b0, 12'h01C, 32'h0, rdata, err, expected);
+    if (line != 0 || rdata !== 32'h0) fail("LAST_ABORT_LINE after a capacity abort");
+    apb(1'b0, 12'h024, 32'h0, rdata, err, expected);
+    if (rdata !== 32'd1) fail($sformatf("ABORTS_CAPACITY read %0d", rdata));
+    apb(1'b0, 12'h030, 32'h0, rdata, err, expected);
+    if (rdata !== 32'd1) fail($sformatf("ABORTS_NONTX_CONFLICT read %0d", rdata));
+    apb(1'b0, 12'h028, 32'h0, rdata, err, expected);
+    if (rdata !== 32'd1) fail($sformatf("ABORTS_EXPLICIT read %0d", rdata));
+    directed_cause = CauseNone;
+    directed_line  = '0;
+
+    // commits and gated cycles
+    pulse(directed_commit, 1);
+    pulse(directed_commit, 1);
+    pulse(directed_gate, 17);
+    apb(1'b0, 12'h038, 32'h0, rdata, err, expected);
+    if (rdata !== 32'd2) fail($sformatf("COMMITS read %0d", rdata));
+    apb(1'b0, 12'h04C, 32'h0, rdata, err, expected);
+    if (rdata !== 32'd17) fail($sformatf("GATED_CYCLES read %0d", rdata));
+  endtask
+
+  // transfers without an idle cycle between them, so each setup phase follows an access
+  task automatic check_back_to_back();
+    logic [11:0] addr[6] = '{12'h000, 12'h004, 12'h060, 12'h000, 12'h00C, 12'h002};
+    bit write[6] = '{0, 0, 0, 0, 1, 0};
+    @(negedge clk);
+    for (int i = 0; i < 6; i++) begin
+      logic [31:0] expected;
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = write[i];
+      paddr = addr[i];
+      pwdata = 32'h0;
+      @(negedge clk);
+      penable = 1'b1;
+      #1;
+      expected = model_value(int'(addr[i]));
+      if (!pready) fail("back to back: pready low");
+      if (pslverr !== (addr[i] == 12'h060 || addr[i] == 12'h002)) begin
+        fail($sformatf("back to back: 0x%03h PSLVERR %b", addr[i], pslverr));
+      end
+      if (!write[i] && !pslverr && prdata !== expected) begin
+        fail($sformatf(
+             "back to back: 0x%03h read 0x%08h, expected 0x%08h", addr[i], prdata, expected));
+      end
+      if (pslverr && prdata !== 32'h0) fail("back to back: error read returned data");
+      @(negedge clk);
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
   // saturation needs 2^32 events, so a counter is preloaded near the top
   task automatic preload_counter(input int index, input longint unsigned value);
     @(negedge clk);
@@ -554,6 +863,12 @@ module tb_regs;
         fail($sformatf("%s reset 0x%08h, header 0x%08h", spec_name[i], rdata, hdr_reset[i]));
       end
     end
+
+    // the compiled header against the RTL, then the transaction registers
+    check_compiled_header();
+    check_tx_registers();
+    check_back_to_back();
+    do_reset();
 
     // fields of BUILD and ID through the header masks
     apb(1'b0, 12'(hdr_offset[reg_index("BUILD")]), 32'h0, rdata, err, expected);

@@ -3,6 +3,8 @@ module tb_snoop;
 
   parameter bit SigBuild = 1'b0;
   parameter int unsigned Cycles = 40000;
+  // a wrapping testbench runs this one and reports the result itself
+  parameter bit Standalone = 1'b1;
 
   localparam adl_cfg_t Cfg = SigBuild ? AdlSigCfg : AdlBaseCfg;
   localparam int MshrIdW = $clog2(Cfg.MshrEntries);
@@ -48,8 +50,10 @@ module tb_snoop;
   logic            [           RowBits-1:0]              snp_data_rdata;
   logic                                                  dr_d1_valid;
   line_t                                                 dr_d1_line;
+  logic                                                  dr_d1_tx;
   logic                                                  dr_d2_valid;
   line_t                                                 dr_d2_line;
+  logic                                                  dr_d2_tx;
   logic                                                  ld_c1_tx_valid;
   line_t                                                 ld_c1_line;
   logic                                                  ld_c2_tx_valid;
@@ -77,6 +81,7 @@ module tb_snoop;
   line_t                                                 sig_probe_line;
   logic                                                  sig_hit;
   logic                                                  tx_commit;
+  logic                                                  tx_gang_clear;
   logic                                                  conflict_valid;
   adl_cause_e                                            conflict_cause;
   line_t                                                 conflict_line;
@@ -110,8 +115,10 @@ module tb_snoop;
       .snp_data_rdata_i  (snp_data_rdata),
       .dr_d1_valid_i     (dr_d1_valid),
       .dr_d1_line_i      (dr_d1_line),
+      .dr_d1_tx_i        (dr_d1_tx),
       .dr_d2_valid_i     (dr_d2_valid),
       .dr_d2_line_i      (dr_d2_line),
+      .dr_d2_tx_i        (dr_d2_tx),
       .ld_c1_tx_valid_i  (ld_c1_tx_valid),
       .ld_c1_line_i      (ld_c1_line),
       .ld_c2_tx_valid_i  (ld_c2_tx_valid),
@@ -139,6 +146,7 @@ module tb_snoop;
       .sig_probe_line_o  (sig_probe_line),
       .sig_hit_i         (sig_hit),
       .tx_commit_i       (tx_commit),
+      .tx_gang_clear_i   (tx_gang_clear),
       .conflict_valid_o  (conflict_valid),
       .conflict_cause_o  (conflict_cause),
       .conflict_line_o   (conflict_line),
@@ -156,6 +164,8 @@ module tb_snoop;
   int victim_rate = 10;
   int clean_rate = 5;
   int tx_rate = 0;
+  int d1_rate = 30;
+  int d2_snoop_rate = 40;
   int wb_snoop_rate = 25;
   int free_rate = 50;
   line_t forced_line[$];
@@ -197,10 +207,14 @@ module tb_snoop;
   logic [   WayWidth-1:0] d2_way;
   logic [RowSelWidth-1:0] d2_row;
   logic [    RowBits-1:0] d2_data;
+  logic                   d2_tx_intent;
 
+  // a transactional drain writes an E line or a line of the write set, never a plain M line
   assign dr_d2_line = {tag_q[d2_set][d2_way], d2_set};
   assign dr_d2_valid = d2_intent && line_state[d2_set][d2_way].mesi inside {MesiE, MesiM} &&
                        !(snp_s2_valid && snp_s2_set == d2_set && snp_s2_way == d2_way);
+  assign dr_d2_tx = d2_tx_intent &&
+                    !(line_state[d2_set][d2_way].mesi == MesiM && !line_state[d2_set][d2_way].w);
 
   // write-back buffer model
   logic       wb_valid   [WbEntries];
@@ -261,6 +275,8 @@ module tb_snoop;
   int cov_wb_src, cov_absent, cov_d2_match, cov_w_hit, cov_conflict, cov_commit_mask;
   int cov_back_to_back, cov_starve_hold, cov_busy_block, cov_dat_stall, cov_rsp_late;
   int cov_sig_shared;
+  int cov_d1_tx, cov_d2_tx, cov_d1_m_data, cov_gang_mask, cov_load_match;
+  bit starved_prev, link_prev;
   int
       cov_wb_entries,
       cov_wb_queue,
@@ -364,9 +380,10 @@ module tb_snoop;
     int credit_usable;
 
     // snoop credits
+    // the credit flop samples link up and the starvation flag a cycle earlier
     if (snp_credit) begin
-      if (!link_up) fail("snoop credit before link up");
-      if (tag_starved) fail("snoop credit while tag_starved is high");
+      if (!link_prev) fail("snoop credit before link up");
+      if (starved_prev) fail("snoop credit in the cycle after tag_starved");
       hn_credits++;
       credits_since_link++;
       if (hn_credits + outstanding > Depth) begin
@@ -378,9 +395,12 @@ module tb_snoop;
       link_seen  = 1'b1;
       link_cycle = cycle;
     end
-    if (link_seen && cycle - link_cycle < Depth && !tag_starved && !snp_credit) begin
+    if (link_seen && cycle > link_cycle && cycle - link_cycle <= Depth && !starved_prev &&
+        !snp_credit) begin
       fail("initial snoop credits not returned one per cycle");
     end
+    starved_prev = tag_starved;
+    link_prev = link_up;
     if (tag_starved && link_up) cov_starve_hold++;
 
     // acceptance
@@ -407,8 +427,12 @@ module tb_snoop;
     for (int id = 0; id < NumIds; id++) begin
       if (sb_busy[id] && !sb_decided[id] && sb_accept[id] == cycle - 1) begin
         bit shared = sb_op[id] == SnpShared;
-        bit visible = !tx_commit;
+        bit visible = !tx_commit && !tx_gang_clear;
         bit d2_match;
+        bit d2_tx;
+        bit d1_tx;
+        bit w_line;
+        bit load_match;
         adl_mesi_e mesi;
         line_t line = sb_line[id];
         sb_decided[id]  = 1'b1;
@@ -421,13 +445,30 @@ module tb_snoop;
         end
         way = find_way(line, state);
         d2_match = dr_d2_valid && dr_d2_line == line;
+        d2_tx = d2_match && dr_d2_tx;
+        d1_tx = dr_d1_valid && dr_d1_tx && dr_d1_line == line;
+        w_line = way >= 0 && (state.w || d2_tx);
+        load_match = (ld_c1_tx_valid && ld_c1_line == line) ||
+                     (ld_c2_tx_valid && ld_c2_line == line);
         if (way >= 0) begin
           mesi = d2_match ? MesiM : state.mesi;
           sb_set[id] = line_set(line);
           sb_way[id] = WayWidth'(way);
           if (d2_match) cov_d2_match++;
-          if (state.w && visible) begin
+          if (visible && d2_tx) cov_d2_tx++;
+          if (visible && d1_tx) cov_d1_tx++;
+          if ((w_line || d1_tx) && visible) begin
+            // a line matched only by a drain in d1 keeps its committed data
             sb_state[id] = MesiI;
+            if (mesi == MesiM && !w_line) begin
+              sb_data[id]     = 1'b1;
+              sb_line_src[id] = 1'b1;
+              sb_expect[id]   = read_line(way, line_set(line));
+              if (d2_match) begin
+                sb_expect[id][int'(d2_row)*RowBits+:RowBits] = d2_data;
+              end
+              cov_d1_m_data++;
+            end
             cov_w_hit++;
           end else begin
             sb_state[id] = shared ? MesiS : MesiI;
@@ -440,7 +481,10 @@ module tb_snoop;
               end
               if (wb_unacked(line) >= 0) cov_clean_copy_hit++;
             end
-            if (state.w && !visible) cov_commit_mask++;
+            if ((w_line || d1_tx || (!shared && state.r)) && !visible) begin
+              cov_commit_mask++;
+              if (!tx_commit) cov_gang_mask++;
+            end
             case ({
               mesi, shared
             })
@@ -477,12 +521,11 @@ module tb_snoop;
           end
           cov_absent++;
         end
-        sb_conflict[id] = visible && ((way >= 0 && state.w) ||
-                          (!shared && ((way >= 0 && state.r) ||
-                                       (ld_c1_tx_valid && ld_c1_line == line) ||
-                                       (ld_c2_tx_valid && ld_c2_line == line) ||
-                                       (SigBuild && sig_hit))));
+        sb_conflict[id] = visible && (w_line || (way >= 0 && d1_tx) ||
+                                      (!shared && ((way >= 0 && state.r) || load_match ||
+                                                   (SigBuild && sig_hit))));
         if (sb_conflict[id]) cov_conflict++;
+        if (sb_conflict[id] && !shared && load_match) cov_load_match++;
       end
     end
 
@@ -661,6 +704,7 @@ module tb_snoop;
     if (dr_d2_valid) begin
       line_state[d2_set][d2_way].mesi  <= MesiM;
       data_q[d2_way][{d2_set, d2_row}] <= d2_data;
+      if (dr_d2_tx) line_state[d2_set][d2_way].w <= 1'b1;
     end
 
     // victim: copy a dirty line into the write-back buffer, then invalidate
@@ -760,6 +804,16 @@ module tb_snoop;
       end
     end
 
+    // the end of the second commit cycle clears every R and W
+    if (tx_gang_clear) begin
+      for (int s = 0; s < NumSets; s++) begin
+        for (int w = 0; w < NumWays; w++) begin
+          line_state[s][w].r <= 1'b0;
+          line_state[s][w].w <= 1'b0;
+        end
+      end
+    end
+
     for (int s = 0; s < NumSets; s++) begin
       for (int w = 0; w < NumWays; w++) if (cooldown[s][w] > 0) cooldown[s][w]--;
     end
@@ -781,7 +835,8 @@ module tb_snoop;
 
     // next drain in d2, sometimes aimed at the snoop that enters s1
     d2_intent <= 1'b0;
-    if (snp_valid && chance(40)) begin
+    d2_tx_intent <= chance(tx_rate * 2);
+    if (snp_valid && chance(d2_snoop_rate)) begin
       int w = find_way(snp.addr, state);
       if (w >= 0 && state.mesi inside {MesiE, MesiM}) begin
         d2_intent <= 1'b1;
@@ -811,9 +866,12 @@ module tb_snoop;
       else victim_set <= line_set(snp_tag_line);
     end
     snp_mshr_hit   <= chance(20);
-    dr_d1_valid    <= chance(30);
-    dr_d1_line     <= random_line();
-    tx_commit      <= chance(tx_rate);
+    dr_d1_valid    <= chance(d1_rate);
+    dr_d1_line     <= snp_valid && chance(30) ? snp.addr : random_line();
+    dr_d1_tx       <= chance(tx_rate * 2);
+    // a commit is a first cycle followed by the gang clear
+    tx_commit      <= chance(tx_rate) && !tx_commit && !tx_gang_clear;
+    tx_gang_clear  <= tx_commit;
     sig_hit        <= chance(tx_rate);
     ld_c1_tx_valid <= chance(tx_rate);
     ld_c2_tx_valid <= chance(tx_rate);
@@ -943,7 +1001,334 @@ module tb_snoop;
     drain_all(2000);
   endtask
 
+  // Directed snoops. The line and its set are placed at a negedge, the snoop
+  // is driven for one cycle, and the inputs of its S1 cycle are set at the
+  // next negedge. The outcome is checked against the expected values given
+  // with each case, beside the scoreboard.
+  typedef struct {
+    adl_snp_op_e op;
+    bit          req_tx;
+    bit          present;
+    adl_mesi_e   mesi;
+    bit          r;
+    bit          w;
+    bit          wb_entry;
+    bit          commit;
+    bit          gang_clear;
+    bit          sig;
+    bit          c1_load;
+    bit          c2_load;
+    bit          d1;
+    bit          d1_tx;
+    bit          d2;
+    bit          d2_tx;
+  } dir_setup_t;
+
+  int dir_cases = 0;
+
+  function automatic dir_setup_t dir_blank(input adl_snp_op_e op, input adl_mesi_e mesi);
+    dir_setup_t c;
+    c.op = op;
+    c.req_tx = 1'b0;
+    c.present = mesi != MesiI;
+    c.mesi = mesi;
+    c.r = 1'b0;
+    c.w = 1'b0;
+    c.wb_entry = 1'b0;
+    c.commit = 1'b0;
+    c.gang_clear = 1'b0;
+    c.sig = 1'b0;
+    c.c1_load = 1'b0;
+    c.c2_load = 1'b0;
+    c.d1 = 1'b0;
+    c.d1_tx = 1'b0;
+    c.d2 = 1'b0;
+    c.d2_tx = 1'b0;
+    return c;
+  endfunction
+
+  task automatic dir_snoop(input string name, input dir_setup_t c, input adl_mesi_e exp_state,
+                           input bit exp_data, input bit exp_from_line, input bit exp_conflict);
+    int id = -1;
+    int slot = -1;
+    int way = 2;
+    int waited;
+    logic [SetWidth-1:0] set;
+    line_t line;
+    line_data_t expect_data;
+    bit seen_rsp = 1'b0;
+    bit seen_dat = 1'b0;
+
+    while (outstanding != 0 || hn_credits == 0) @(posedge clk);
+    @(negedge clk);
+    dir_cases++;
+    set  = SetWidth'(40 + dir_cases % 20);
+    line = {32'hD000_0000 | 32'(dir_cases), set};
+
+    // the set holds only this line, and only the entry given holds a copy
+    for (int w = 0; w < NumWays; w++) line_state[set][w] = '0;
+    if (c.present) begin
+      tag_q[set][way] = line_tag(line);
+      line_state[set][way] = '{mesi: c.mesi, r: c.r, w: c.w};
+      for (int r = 0; r < RowsPerLine; r++) begin
+        data_q[way][{set, 2'(r)}] = {$urandom, $urandom, $urandom, $urandom};
+      end
+    end
+    if (c.wb_entry) begin
+      for (int e = 0; e < WbEntries; e++) if (!wb_valid[e] && slot < 0) slot = e;
+      if (slot < 0) fail($sformatf("directed %s: no free write-back entry", name));
+      else begin
+        wb_valid[slot]    = 1'b1;
+        wb_line[slot]     = line;
+        wb_acked[slot]    = 1'b0;
+        wb_ready_at[slot] = cycle;
+        wb_ack_at[slot]   = cycle + 100000;
+        wb_data[slot]     = {16{$urandom}};
+      end
+    end
+
+    // acceptance cycle; a commit whose second cycle is the S1 cycle starts here
+    for (int i = 0; i < NumIds; i++) if (!sb_busy[i] && id < 0) id = i;
+    snp_valid  = 1'b1;
+    snp.op     = c.op;
+    snp.id     = SnoopIdWidth'(id);
+    snp.req_tx = c.req_tx;
+    snp.addr   = line;
+    hn_credits--;
+    if (c.gang_clear) tx_commit = 1'b1;
+
+    // S1 cycle
+    @(negedge clk);
+    tx_commit      = c.commit;
+    sig_hit        = c.sig;
+    ld_c1_tx_valid = c.c1_load;
+    ld_c1_line     = line;
+    ld_c2_tx_valid = c.c2_load;
+    ld_c2_line     = line;
+    dr_d1_valid    = c.d1;
+    dr_d1_line     = line;
+    dr_d1_tx       = c.d1_tx;
+    d2_intent      = c.d2;
+    d2_set         = set;
+    d2_way         = WayWidth'(way);
+    d2_tx_intent   = c.d2_tx;
+    d2_row         = 2'd1;
+    d2_data        = {$urandom, $urandom, $urandom, $urandom};
+    if (tx_gang_clear !== c.gang_clear)
+      fail($sformatf("directed %s: gang clear not lined up", name));
+    // in S1 the pending flag reads the state flops and the signature only,
+    // without the commit mask
+    #1;
+    if (conflict_pending !== ((c.present && (c.w || (c.op == SnpInval && c.r))) ||
+                              (SigBuild && c.op == SnpInval && c.sig))) begin
+      fail($sformatf("directed %s: conflict pending %b in S1", name, conflict_pending));
+    end
+
+    // expected data, with the row that the drain in d2 writes at this edge
+    if (exp_from_line) begin
+      expect_data = read_line(way, set);
+      if (c.d2) expect_data[RowBits+:RowBits] = d2_data;
+    end else if (slot >= 0) begin
+      expect_data = wb_data[slot];
+    end
+
+    // S2 cycle
+    @(negedge clk);
+    if (conflict_valid !== exp_conflict || conflict_pending !== exp_conflict) begin
+      fail($sformatf(
+           "directed %s: conflict %b pending %b in S2, expected %b",
+           name,
+           conflict_valid,
+           conflict_pending,
+           exp_conflict
+           ));
+    end
+    if (exp_conflict && (conflict_line !== line ||
+                         conflict_cause !== (c.req_tx ? CauseConflict : CauseNontxConflict))) begin
+      fail($sformatf("directed %s: conflict line or cause", name));
+    end
+
+    // response and data beat
+    waited = 0;
+    while (waited < 40 && !(seen_rsp && (seen_dat || !exp_data))) begin
+      @(negedge clk);
+      waited++;
+      if (rsp_valid && rsp.op == RspSnoop && int'(rsp.id) == id) begin
+        seen_rsp = 1'b1;
+        if (rsp.state !== exp_state || rsp.data !== exp_data) begin
+          fail($sformatf(
+               "directed %s: response state %s data %b, expected %s %b",
+               name,
+               rsp.state.name(),
+               rsp.data,
+               exp_state.name(),
+               exp_data
+               ));
+        end
+      end
+      if (snp_dat_valid && snp_dat_ready && int'(snp_dat.id) == id) begin
+        seen_dat = 1'b1;
+        if (!exp_data) fail($sformatf("directed %s: unexpected snoop data", name));
+        else if (snp_dat.data !== expect_data) begin
+          fail($sformatf("directed %s: snoop data from the wrong source", name));
+        end
+      end
+    end
+    if (!seen_rsp) fail($sformatf("directed %s: no response", name));
+    if (exp_data && !seen_dat) fail($sformatf("directed %s: no snoop data", name));
+    while (outstanding != 0) @(negedge clk);
+    if (slot >= 0) wb_valid[slot] = 1'b0;
+    for (int w = 0; w < NumWays; w++) line_state[set][w] = '0;
+  endtask
+
+  task automatic directed_phase();
+    dir_setup_t c;
+    int saved_d1 = d1_rate;
+    int saved_d2 = d2_snoop_rate;
+    int saved_victim = victim_rate;
+    int saved_fill = fill_rate;
+    int saved_clean = clean_rate;
+    int saved_drain = drain_rate;
+    int saved_starve = starve_rate;
+    $display("phase directed");
+    issue_on = 1'b0;
+    d1_rate = 0;
+    d2_snoop_rate = 0;
+    victim_rate = 0;
+    fill_rate = 0;
+    clean_rate = 0;
+    drain_rate = 0;
+    starve_rate = 0;
+    tx_rate = 0;
+    rsp_credit_rate = 100;
+    dat_ready_rate = 100;
+    drain_all(200);
+
+    // read set: SNP_INVAL conflicts, SNP_SHARED is answered as outside transactions
+    c = dir_blank(SnpInval, MesiE);
+    c.r = 1'b1;
+    c.req_tx = 1'b1;
+    dir_snoop("inval on R, E", c, MesiI, 0, 0, 1);
+    c   = dir_blank(SnpInval, MesiM);
+    c.r = 1'b1;
+    dir_snoop("inval on R, M", c, MesiI, 1, 1, 1);
+    c = dir_blank(SnpShared, MesiM);
+    c.r = 1'b1;
+    c.req_tx = 1'b1;
+    dir_snoop("shared on R, M", c, MesiS, 1, 1, 0);
+    c   = dir_blank(SnpShared, MesiS);
+    c.r = 1'b1;
+    dir_snoop("shared on R, S", c, MesiS, 0, 0, 0);
+
+    // write set: either snoop conflicts and is answered I without data
+    c   = dir_blank(SnpShared, MesiM);
+    c.w = 1'b1;
+    dir_snoop("shared on W", c, MesiI, 0, 0, 1);
+    c = dir_blank(SnpInval, MesiM);
+    c.r = 1'b1;
+    c.w = 1'b1;
+    c.req_tx = 1'b1;
+    dir_snoop("inval on R and W", c, MesiI, 0, 0, 1);
+
+    // a clean copy still in the write-back buffer: data from the line
+    c = dir_blank(SnpShared, MesiM);
+    c.wb_entry = 1'b1;
+    dir_snoop("shared beside a clean copy", c, MesiS, 1, 1, 0);
+    c = dir_blank(SnpInval, MesiM);
+    c.wb_entry = 1'b1;
+    dir_snoop("inval beside a clean copy", c, MesiI, 1, 1, 0);
+
+    // commit: the first and second cycle see the sets clear, the cycle before does not
+    c = dir_blank(SnpInval, MesiM);
+    c.w = 1'b1;
+    c.commit = 1'b1;
+    dir_snoop("inval on W in the first commit cycle", c, MesiI, 1, 1, 0);
+    c = dir_blank(SnpShared, MesiM);
+    c.w = 1'b1;
+    c.gang_clear = 1'b1;
+    dir_snoop("shared on W in the second commit cycle", c, MesiS, 1, 1, 0);
+    c = dir_blank(SnpInval, MesiE);
+    c.r = 1'b1;
+    c.gang_clear = 1'b1;
+    dir_snoop("inval on R in the second commit cycle", c, MesiI, 0, 0, 0);
+    c   = dir_blank(SnpShared, MesiM);
+    c.w = 1'b1;
+    dir_snoop("shared on W in the cycle before the commit", c, MesiI, 0, 0, 1);
+
+    // transactional loads in C1 and C2 count as R
+    c = dir_blank(SnpInval, MesiE);
+    c.c1_load = 1'b1;
+    dir_snoop("inval with a load in C1", c, MesiI, 0, 0, 1);
+    c = dir_blank(SnpInval, MesiS);
+    c.c2_load = 1'b1;
+    c.req_tx = 1'b1;
+    dir_snoop("inval with a load in C2", c, MesiI, 0, 0, 1);
+    c = dir_blank(SnpShared, MesiE);
+    c.c1_load = 1'b1;
+    c.c2_load = 1'b1;
+    dir_snoop("shared with loads in C1 and C2", c, MesiS, 0, 0, 0);
+
+    // transactional drains in D1 and D2 count as W
+    c = dir_blank(SnpShared, MesiE);
+    c.d2 = 1'b1;
+    c.d2_tx = 1'b1;
+    dir_snoop("shared with a transactional drain in D2", c, MesiI, 0, 0, 1);
+    c = dir_blank(SnpShared, MesiE);
+    c.d2 = 1'b1;
+    dir_snoop("shared with a plain drain in D2", c, MesiS, 1, 1, 0);
+    c = dir_blank(SnpShared, MesiE);
+    c.d1 = 1'b1;
+    c.d1_tx = 1'b1;
+    dir_snoop("shared with a transactional drain in D1", c, MesiI, 0, 0, 1);
+    c = dir_blank(SnpInval, MesiM);
+    c.d1 = 1'b1;
+    c.d1_tx = 1'b1;
+    dir_snoop("inval with a transactional drain in D1 on M", c, MesiI, 1, 1, 1);
+    c = dir_blank(SnpInval, MesiE);
+    c.d1 = 1'b1;
+    dir_snoop("inval with a plain drain in D1", c, MesiI, 0, 0, 0);
+
+    // signature, which the base build ignores
+    c = dir_blank(SnpShared, MesiI);
+    c.sig = 1'b1;
+    dir_snoop("shared on a signature hit", c, SigBuild ? MesiS : MesiI, 0, 0, 0);
+    c = dir_blank(SnpShared, MesiI);
+    c.sig = 1'b1;
+    c.wb_entry = 1'b1;
+    dir_snoop("shared on a signature hit with a write-back entry", c, SigBuild ? MesiS : MesiI, 1,
+              0, 0);
+    c = dir_blank(SnpInval, MesiI);
+    c.sig = 1'b1;
+    dir_snoop("inval on a signature hit", c, MesiI, 0, 0, SigBuild);
+    c = dir_blank(SnpInval, MesiI);
+    c.sig = 1'b1;
+    c.wb_entry = 1'b1;
+    c.req_tx = 1'b1;
+    dir_snoop("inval on a signature hit with a write-back entry", c, MesiI, 1, 0, SigBuild);
+    c = dir_blank(SnpInval, MesiE);
+    c.sig = 1'b1;
+    dir_snoop("inval on a signature hit of a held line", c, MesiI, 0, 0, SigBuild);
+    c = dir_blank(SnpShared, MesiI);
+    c.sig = 1'b1;
+    c.commit = 1'b1;
+    dir_snoop("shared on a signature hit in the first commit cycle", c, MesiI, 0, 0, 0);
+    c = dir_blank(SnpInval, MesiI);
+    c.sig = 1'b1;
+    c.gang_clear = 1'b1;
+    dir_snoop("inval on a signature hit in the second commit cycle", c, MesiI, 0, 0, 0);
+
+    d1_rate = saved_d1;
+    d2_snoop_rate = saved_d2;
+    victim_rate = saved_victim;
+    fill_rate = saved_fill;
+    clean_rate = saved_clean;
+    drain_rate = saved_drain;
+    starve_rate = saved_starve;
+    $display("directed cases %0d", dir_cases);
+  endtask
+
   int unsigned seed = 1;
+  bit done = 1'b0;
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -963,6 +1348,11 @@ module tb_snoop;
     dr_d1_valid = 1'b0;
     snp_mshr_hit = 1'b0;
     tx_commit = 1'b0;
+    tx_gang_clear = 1'b0;
+    dr_d1_tx = 1'b0;
+    d2_tx_intent = 1'b0;
+    starved_prev = 1'b0;
+    link_prev = 1'b0;
     sig_hit = 1'b0;
     ld_c1_tx_valid = 1'b0;
     ld_c2_tx_valid = 1'b0;
@@ -1057,6 +1447,8 @@ module tb_snoop;
     run_phase("transactional", Cycles / 4);
     tx_rate = 0;
 
+    directed_phase();
+
     // reset in the middle of traffic, with the credit return checked undisturbed
     issue_on = 1'b1;
     starve_rate = 10;
@@ -1079,6 +1471,9 @@ module tb_snoop;
     $display("w hit %0d, conflicts %0d, commit masked %0d, signature sharer %0d", cov_w_hit,
              cov_conflict, cov_commit_mask, cov_sig_shared);
     $display(
+        "tx drain d1 %0d d2 %0d, d1 on M with data %0d, masked in the second cycle %0d, load match %0d",
+        cov_d1_tx, cov_d2_tx, cov_d1_m_data, cov_gang_mask, cov_load_match);
+    $display(
         "back to back %0d, starved cycles %0d, fills held by busy ways %0d, data stalls %0d, late responses %0d, acks %0d",
         cov_back_to_back, cov_starve_hold, cov_busy_block, cov_dat_stall, cov_rsp_late,
         cov_comp_acks);
@@ -1087,13 +1482,20 @@ module tb_snoop;
         cov_s_shared < 20 || cov_s_inval < 20 || cov_wb_src < 20 || cov_absent < 20 ||
         cov_d2_match < 20 || cov_w_hit < 5 || cov_conflict < 20 || cov_back_to_back < 100 ||
         cov_starve_hold < 100 || cov_busy_block < 5 || cov_dat_stall < 100 ||
-        cov_clean_copy_hit < 5 || (SigBuild && cov_sig_shared < 5) || cov_wb_queue < 5 || cov_comp_acks < 100 || cov_commit_mask < 1) begin
+        cov_clean_copy_hit < 5 || (SigBuild && cov_sig_shared < 5) || cov_wb_queue < 5 || cov_comp_acks < 100 || cov_commit_mask < 1 ||
+        cov_d1_tx < 5 || cov_d2_tx < 5 || cov_d1_m_data < 1 || cov_gang_mask < 1 ||
+        cov_load_match < 5) begin
       fail("a listed case was not reached");
     end
 
     if (errors != 0) $fatal(1, "TEST FAILED: tb_snoop, %0d errors", errors);
-    $display("TEST PASSED: tb_snoop");
-    $finish;
+    if (Standalone) begin
+      $display("TEST PASSED: tb_snoop");
+      $finish;
+    end else begin
+      $display("tb_snoop: %s build passed", SigBuild ? string'("sig") : string'("base"));
+      done = 1'b1;
+    end
   end
 
   initial begin

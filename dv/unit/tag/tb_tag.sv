@@ -820,6 +820,142 @@ module tb_tag;
     step(idle_stim(1'b1));
   endtask
 
+  // read and write sets over many lines, then one gang clear and one gang invalidate
+  task automatic directed_sets();
+    stim_t s;
+
+    // R from a fill, R from a transactional touch, W from a transactional drain
+    for (int index = 0; index < 8; index++) begin
+      install(set_t'(20 + index), way_t'(index), tag_t'(32'h0000_2000 + index), MesiE,
+              index % 2 == 0, 1'b0);
+    end
+    for (int index = 0; index < 8; index++) begin
+      expect_line(set_t'(20 + index), way_t'(index), MesiE, index % 2 == 0, 0);
+    end
+    s = idle_stim(1'b1);
+    s.touch = 1'b1;
+    s.touch_set = 21;
+    s.touch_way = 1;
+    s.touch_tx = 1'b1;
+    step(s);
+    expect_line(21, 1, MesiE, 1, 0);
+    s = idle_stim(1'b1);
+    s.touch = 1'b1;
+    s.touch_set = 23;
+    s.touch_way = 3;
+    s.touch_tx = 1'b0;
+    step(s);
+    expect_line(23, 3, MesiE, 0, 0);
+    for (int index = 4; index < 8; index++) begin
+      s = idle_stim(1'b1);
+      s.dw = 1'b1;
+      s.dw_set = set_t'(20 + index);
+      s.dw_way = way_t'(index);
+      s.dw_tx = index != 5;
+      step(s);
+    end
+    expect_line(24, 4, MesiM, 1, 1);
+    expect_line(25, 5, MesiM, 0, 0);
+    expect_line(26, 6, MesiM, 1, 1);
+    expect_line(27, 7, MesiM, 0, 1);
+
+    // commit: every R and W clears at one edge, no line changes state
+    s = idle_stim(1'b1);
+    s.gang_clear = 1'b1;
+    step(s);
+    expect_line(20, 0, MesiE, 0, 0);
+    expect_line(21, 1, MesiE, 0, 0);
+    expect_line(22, 2, MesiE, 0, 0);
+    expect_line(23, 3, MesiE, 0, 0);
+    expect_line(24, 4, MesiM, 0, 0);
+    expect_line(25, 5, MesiM, 0, 0);
+    expect_line(26, 6, MesiM, 0, 0);
+    expect_line(27, 7, MesiM, 0, 0);
+
+    // the same sets again, then an abort: W lines become I, R-only lines stay
+    for (int index = 0; index < 8; index++) begin
+      s = idle_stim(1'b1);
+      if (index < 4) begin
+        s.touch = 1'b1;
+        s.touch_set = set_t'(20 + index);
+        s.touch_way = way_t'(index);
+        s.touch_tx = 1'b1;
+      end else begin
+        s.dw = 1'b1;
+        s.dw_set = set_t'(20 + index);
+        s.dw_way = way_t'(index);
+        s.dw_tx = 1'b1;
+        s.touch = index == 6;
+        s.touch_set = set_t'(20 + index);
+        s.touch_way = way_t'(index);
+        s.touch_tx = 1'b1;
+      end
+      step(s);
+    end
+    expect_line(20, 0, MesiE, 1, 0);
+    expect_line(26, 6, MesiM, 1, 1);
+    expect_line(27, 7, MesiM, 0, 1);
+    s = idle_stim(1'b1);
+    s.gang_inval = 1'b1;
+    step(s);
+    for (int index = 0; index < 4; index++) begin
+      expect_line(set_t'(20 + index), way_t'(index), MesiE, 0, 0);
+    end
+    for (int index = 4; index < 8; index++) begin
+      expect_line(set_t'(20 + index), way_t'(index), MesiI, 0, 0);
+    end
+
+    // a clean ack turns M into E, and leaves E and I lines alone
+    install(20, 4, 32'h0000_2004, MesiE, 1'b0, 1'b0);
+    s = idle_stim(1'b1);
+    s.dw = 1'b1;
+    s.dw_set = 20;
+    s.dw_way = 4;
+    step(s);
+    expect_line(20, 4, MesiM, 0, 0);
+    for (int round = 0; round < 2; round++) begin
+      s = idle_stim(1'b1);
+      s.ca = 1'b1;
+      s.ca_set = 20;
+      s.ca_way = 4;
+      step(s);
+      expect_line(20, 4, MesiE, 0, 0);
+    end
+    s.ca_way = 5;
+    step(s);
+    expect_line(20, 5, MesiI, 0, 0);
+
+    // a downgrade to S in the commit's last cycle leaves no W on the S line
+    s = idle_stim(1'b1);
+    s.dw = 1'b1;
+    s.dw_set = 20;
+    s.dw_way = 4;
+    s.dw_tx = 1'b1;
+    step(s);
+    expect_line(20, 4, MesiM, 0, 1);
+    s = idle_stim(1'b1);
+    s.gang_clear = 1'b1;
+    s.su = 1'b1;
+    s.su_set = 20;
+    s.su_way = 4;
+    s.su_state = MesiS;
+    step(s);
+    expect_line(20, 4, MesiS, 0, 0);
+
+    // commit and abort enable no macro
+    s = idle_stim(1'b1);
+    s.gang_clear = 1'b1;
+    drive(s);
+    #1ns;
+    if (tag_enables !== 2'b00) fail("directed: gang clear enables a tag macro");
+    s.gang_clear = 1'b0;
+    s.gang_inval = 1'b1;
+    drive(s);
+    #1ns;
+    if (tag_enables !== 2'b00) fail("directed: gang invalidate enables a tag macro");
+    step(s);
+  endtask
+
   // random traffic
   bit    rand_dense;
   bit    rand_tx;
@@ -890,6 +1026,11 @@ module tb_tag;
         s.su_way = way_t'($urandom_range(NumWays - 1));
       end
       s.su_state = ($urandom_range(1) == 1) ? MesiS : MesiI;
+      // the snoop unit answers a W line invalid, and cancels a drain of a line it downgrades
+      if (m_w[s.su_set][s.su_way] ||
+          (s.dw && s.dw_tx && s.dw_set == s.su_set && s.dw_way == s.su_way)) begin
+        s.su_state = MesiI;
+      end
     end
     if ($urandom_range(99) < 5) s.vi = pick_line(1'b0, s.vi_set, s.vi_way);
     if ($urandom_range(99) < 8) begin
@@ -900,6 +1041,8 @@ module tb_tag;
         s.ca_way = way_t'($urandom_range(NumWays - 1));
       end
       if (s.dw && s.ca_set == s.dw_set && s.ca_way == s.dw_way) s.ca = 1'b0;
+      // a W line never has a clean copy in flight
+      if (m_w[s.ca_set][s.ca_way]) s.ca = 1'b0;
     end
     if (rand_tx && $urandom_range(999) < 5) s.gang_inval = 1'b1;
 
@@ -1035,6 +1178,7 @@ module tb_tag;
     #1ns;
 
     directed();
+    directed_sets();
 
     while (cycles < RandomCycles) begin
       rand_dense = ($urandom_range(3) != 0);

@@ -1,0 +1,3 @@
+rtl/adl_pkg.sv
+rtl/adl_txc.sv
+dv/unit/txc/tb_txc.sv
