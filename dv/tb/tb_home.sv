@@ -80,6 +80,8 @@ module tb_home
     line_t           line;
     int unsigned     mshr;
     longint unsigned arrival;
+    bit              tx;
+    bit              directory;
   } request_t;
 
   typedef struct {
@@ -94,12 +96,14 @@ module tb_home
     bit              data_due;
     bit              starved;
     longint unsigned sent;
+    int unsigned     note;
   } snoop_t;
 
   typedef struct {
     int          slot;
     line_t       line;
     adl_snp_op_e op;
+    bit          tx;
   } snoop_out_t;
 
   typedef struct {
@@ -124,6 +128,7 @@ module tb_home
     bit              data;
     longint unsigned sent;
     longint unsigned answered;
+    bit              req_tx;
   } snoop_record_t;
 
   // knobs, see the plusargs in the initial block
@@ -146,6 +151,8 @@ module tb_home
   int unsigned link_delay = 0;
   int unsigned probe_permille = 0;
   int unsigned probe_inval_permille = 500;
+  int unsigned probe_tx_permille = 0;
+  int unsigned abort_probe_permille = 0;
   line_t       probe_pool[$];
   bit          hold_snoops = 1'b0;
   bit          peer_hold[line_t];
@@ -164,6 +171,7 @@ module tb_home
   request_t    requests[$];
   int          busy[line_t];
   snoop_t      snoops[NumSnoopIds];
+  bit          snoop_tx[NumSnoopIds];
   snoop_out_t  snoop_queue[$];
   int          fill_queue[$];
   int          peer_snoop_slots[NumPeers][$];
@@ -210,6 +218,8 @@ module tb_home
   line_t           last_read_line = '0;
   longint unsigned late_write_backs = 0;
   longint unsigned lost_at_reset = 0;
+  longint unsigned abort_lines_checked = 0;
+  longint unsigned abort_lines_probed = 0;
   int unsigned     line_reads[line_t];
   int unsigned     line_unique_reads[line_t];
   snoop_record_t   snoop_log[$];
@@ -413,13 +423,14 @@ module tb_home
       state = holder(request.line, a);
       if (request.agent == AgentHome) begin
         if (a != AgentDut) continue;
+        if (request.directory && (state == HoldNone || (!request.exclusive && !probe_inval && state != HoldOwned))) continue;
       end else if (state == HoldNone || (!request.exclusive && state != HoldOwned)) begin
         continue;
       end
       slots[slot].waits++;
       if (a == AgentDut) begin
         snoop_queue.push_back('{slot: slot, line: request.line,
-                                op: (request.exclusive || probe_inval) ? SnpInval : SnpShared});
+                                op: (request.exclusive || probe_inval) ? SnpInval : SnpShared, tx: request.tx});
       end else begin
         peer_snoop_queue[a-1].push_back('{op: request.exclusive ? SnpInval : SnpShared, line: request.line});
         peer_snoop_slots[a-1].push_back(slot);
@@ -469,6 +480,10 @@ module tb_home
     end else begin
       set_hold(line, agent, HoldShared);
     end
+    if (agent == AgentDut) begin
+      tb_model_pkg::set_holder(line, AgentDut, slots[slot].grant == MesiE ? HoldOwned : HoldShared,
+                               $sformatf("fill of line 0x%h granted %s", line, slots[slot].grant.name()));
+    end
   endfunction
 
   function automatic adl_mesi_e grant_state(int slot);
@@ -504,7 +519,7 @@ module tb_home
       mshr_busy[request.id] = 1'b1;
       last_read_line = request.addr;
       requests.push_back('{agent: AgentDut, exclusive: request.op == ReqRdUnique, line: request.addr,
-                           mshr: 32'(request.id), arrival: cycle});
+                           mshr: 32'(request.id), arrival: cycle, tx: 1'b0, directory: 1'b1});
       reads_in_flight++;
       dut_reads++;
       line_reads[request.addr] = (line_reads.exists(request.addr) ? line_reads[request.addr] : 0) + 1;
@@ -521,6 +536,7 @@ module tb_home
       end
       write_backs[request.id] = '{requested: 1'b1, has_data: 1'b0, op: request.op, line: request.addr, data: '0};
       if (request.op == ReqWrBack) begin
+        tb_model_pkg::set_holder(request.addr, AgentDut, HoldNone, "WR_BACK");
         if (!write_backs_seen.exists(request.addr)) write_backs_seen[request.addr] = 0;
         write_backs_seen[request.addr]++;
         if (!owned_grants.exists(request.addr) || write_backs_seen[request.addr] > owned_grants[request.addr]) begin
@@ -539,6 +555,7 @@ module tb_home
       l2[line] = write_backs[id].data;
       if (write_backs[id].op == ReqWrBack) set_hold(line, AgentDut, HoldNone);
     end else begin
+      tb_model_pkg::tx_leak_check(line, write_backs[id].data, "write-back data dropped by the home node");
       late_write_backs++;
     end
     ack_queue.push_back('{id: id, line: line, ready_at: cycle + 64'(ack_delay)});
@@ -606,8 +623,11 @@ module tb_home
     snoops[response.id].answered = 1'b1;
     snoops[response.id].data_due = response.data;
     snoop_log.push_back('{line: snoop.line, op: snoop.op, was_owner: snoop.was_owner, state: response.state,
-                          data: response.data, sent: snoop.sent, answered: cycle});
+                          data: response.data, sent: snoop.sent, answered: cycle, req_tx: snoop_tx[response.id]});
+    tb_model_pkg::snoop_answered(snoop.note, latency);
     set_hold(snoop.line, AgentDut, response.state == MesiS ? HoldShared : HoldNone);
+    tb_model_pkg::set_holder(snoop.line, AgentDut, response.state == MesiS ? HoldShared : HoldNone,
+                             $sformatf("SNP_RSP %s", response.state.name()));
     if (!response.data) begin
       snoops[response.id].valid = 1'b0;
       snoop_answered(snoop.slot);
@@ -645,7 +665,7 @@ module tb_home
       end
     end else begin
       requests.push_back('{agent: agent, exclusive: request.op == PeerRdUnique, line: request.line, mshr: 0,
-                           arrival: cycle});
+                           arrival: cycle, tx: request.tx, directory: 1'b1});
     end
   endfunction
 
@@ -727,9 +747,10 @@ module tb_home
                    was_owner: holder(out.line, AgentDut) == HoldOwned,
                    was_holder: holder(out.line, AgentDut) != HoldNone,
                    write_back_open: write_back_open(out.line), answered: 1'b0, data_due: 1'b0,
-                   starved: 1'b0, sent: cycle};
-    snp_o <= '{op: out.op, id: SnoopIdWidth'(id), req_tx: 1'b0, addr: out.line};
-    if (trace) info($sformatf("fabric SNP %s id %0d line %h", out.op.name(), id, out.line));
+                   starved: 1'b0, sent: cycle, note: tb_model_pkg::snoop_sent(out.line, out.op, out.tx, cycle + 1)};
+    snoop_tx[id] = out.tx;
+    snp_o <= '{op: out.op, id: SnoopIdWidth'(id), req_tx: out.tx, addr: out.line};
+    if (trace) info($sformatf("fabric SNP %s id %0d req_tx %0d line %h", out.op.name(), id, out.tx, out.line));
     snp_valid_o <= 1'b1;
     snp_credits--;
     dut_snoops++;
@@ -754,11 +775,13 @@ module tb_home
     fill.id = TxnIdWidth'(slots[slot].mshr);
     fill.state = slots[slot].grant;
     fill.error = error;
+    tb_model_pkg::fills_seen++;
     if (error) begin
       /*verilator unroll_disable*/
       for (int w = 0; w < LineBits / 64; w++) fill.data[64*w+:64] = rng64();
       tb_model_pkg::fill_error_sent(line);
       set_hold(line, AgentDut, HoldNone);
+      tb_model_pkg::set_holder(line, AgentDut, HoldNone, "errored fill");
       dut_error_fills++;
     end else begin
       fill.data = l2_line(line);
@@ -801,10 +824,34 @@ module tb_home
     end
   endfunction
 
-  // Home-initiated snoop, used to pull the core's data out at the end of a test and by the
-  // directed snoop tests. An invalidating probe is marked as exclusive.
-  function automatic void probe(line_t line, bit inval = 1'b0);
-    requests.push_back('{agent: AgentHome, exclusive: inval, line: line, mshr: 0, arrival: cycle});
+  // Home-initiated snoop for the directed snoop tests. It reaches the core whatever the
+  // directory says, which a real home node never does. An invalidating probe is marked as exclusive.
+  function automatic void probe(line_t line, bit inval = 1'b0, bit tx = 1'b0);
+    requests.push_back('{agent: AgentHome, exclusive: inval, line: line, mshr: 0, arrival: cycle, tx: tx,
+                         directory: 1'b0});
+  endfunction
+
+  // The same as a directory would send it: SNP_SHARED only to an owner, SNP_INVAL to any holder.
+  // Without a snoop the probe still checks the L2 copy.
+  function automatic void probe_directory(line_t line, bit inval = 1'b0, bit tx = 1'b0);
+    requests.push_back('{agent: AgentHome, exclusive: inval, line: line, mshr: 0, arrival: cycle, tx: tx,
+                         directory: 1'b1});
+  endfunction
+
+  // After an abort, a line the transaction wrote holds its earlier value in the L2, unless a cache
+  // owns a copy. A copy owned by the core is probed, and the probe checks what comes back.
+  function automatic void check_after_abort(line_t line);
+    int owner;
+    owner = owner_of(line);
+    if (owner < 0) begin
+      /*verilator unroll_disable*/
+      for (int s = 0; s < NumSnoopIds; s++) if (snoops[s].valid && snoops[s].line == line && snoops[s].data_due) return;
+      tb_model_pkg::check_line(line, l2_line(line), "L2 copy of a line written by an aborted transaction");
+      abort_lines_checked++;
+    end else if (owner == AgentDut && abort_probe_permille != 0 && chance(abort_probe_permille)) begin
+      probe_directory(line, chance(500));
+      abort_lines_probed++;
+    end
   endfunction
 
   function automatic int unsigned reads_of(line_t line);
@@ -837,10 +884,8 @@ module tb_home
     if (busy.exists(line)) return;
     foreach (requests[i]) if (requests[i].line == line) return;
 
-    // A core the directory has dropped is never snooped by a real home node. Its open write-back
-    // entry may hold data that another cache has since overwritten.
-    if (holder(line, AgentDut) != HoldOwned && write_back_open(line)) return;
-    start_transaction('{agent: AgentHome, exclusive: 1'b0, line: line, mshr: 0, arrival: cycle},
+    start_transaction('{agent: AgentHome, exclusive: 1'b0, line: line, mshr: 0, arrival: cycle,
+                        tx: probe_tx_permille != 0 && chance(probe_tx_permille), directory: 1'b1},
                       chance(probe_inval_permille));
   endfunction
 
@@ -971,6 +1016,9 @@ module tb_home
       for (int s = 0; s < NumSnoopIds; s++) begin
         if (snoops[s].valid && !snoops[s].answered && rsp_avail == 0) snoops[s].starved = 1'b1;
       end
+
+      // lines of aborted transactions
+      while (tb_model_pkg::abort_lines.size() != 0) check_after_abort(tb_model_pkg::abort_lines.pop_front());
 
       // transactions
       /*verilator unroll_disable*/

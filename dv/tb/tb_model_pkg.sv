@@ -17,8 +17,13 @@ package tb_model_pkg;
     logic [7:0]  value;
     int unsigned version;
     bit          pending;
+    bit          own;
   } candidate_t;
 
+  // A load of a running transaction returns its own newest older store where there is one, and
+  // memory just before the commit for its other bytes. Both are checked when the transaction
+  // commits, because a load answered after an abort that the port does not show yet may
+  // return memory instead. A load still unanswered at the commit keeps its values in expected.
   typedef struct {
     bit              valid;
     longint unsigned seq;
@@ -26,7 +31,35 @@ package tb_model_pkg;
     logic [7:0]      be;
     bit              may_error;
     longint unsigned accepted;
+    int unsigned     txn;
+    logic [7:0]      own_mask;
+    logic [63:0]     own_data;
+    bit              commit_check;
+    logic [63:0]     expected;
   } load_t;
+
+  typedef struct {
+    longint unsigned seq;
+    logic [7:0]      value;
+  } tx_store_t;
+
+  typedef struct {
+    int          id;
+    dw_t         dw;
+    logic [7:0]  be;
+    logic [7:0]  own_mask;
+    logic [63:0] own_data;
+    logic [63:0] data;
+  } tx_load_t;
+
+  typedef struct {
+    int unsigned     index;
+    line_t           line;
+    adl_snp_op_e     op;
+    bit              req_tx;
+    longint unsigned accepted;
+    int unsigned     txn;
+  } snoop_note_t;
 
   // golden memory in coherence order
   logic [7:0]      golden_value[addr_t];
@@ -42,6 +75,52 @@ package tb_model_pkg;
   int              error_window[line_t];
   bit              store_lines[line_t];
   longint unsigned next_seq = 1;
+
+  // transaction of the core
+  bit              sig_build = 1'b0;
+  core_tx_state_e  tx_state = CoreIdle;
+  int unsigned     tx_id = 0;
+  int unsigned     tx_depth = 0;
+  adl_cause_e      tx_cause = CauseNone;
+  longint unsigned tx_abort_seen = 0;
+  longint unsigned tx_report_due = 0;
+  bit              tx_commit_waiting = 1'b0;
+  longint unsigned tx_commit_accepted = 0;
+  bit              tx_applied = 1'b0;
+  longint unsigned tx_active_since = 0;
+  longint unsigned tx_fills_at_begin = 0;
+  bit              tx_irq_any = 1'b0;
+  string           tx_must_abort = "";
+  tx_store_t       tx_stores[addr_t][$];
+  bit              tx_store_lines[line_t];
+  longint unsigned tx_read_lines[line_t];
+  bit              tx_touched[line_t];
+  tx_load_t        tx_loads[$];
+  tx_record_t      tx_log[int unsigned];
+  int unsigned     tx_last = 0;
+
+  // lines the home node checks after an abort, snoops that must abort, recent snoops
+  line_t           abort_lines[$];
+  snoop_note_t     snoop_watch[$];
+  snoop_note_t     recent_snoops[$];
+  bit              conflict_snoop[int unsigned];
+  int unsigned     snoop_serial = 0;
+  longint unsigned fills_seen = 0;
+
+  // holders of each line at the fabric boundary, for the single-writer check
+  int unsigned     holds[line_t][NumAgents];
+
+  // transaction figures
+  longint unsigned tx_begun = 0;
+  longint unsigned tx_commits = 0;
+  longint unsigned tx_aborts[NumCauses];
+  longint unsigned tx_commits_seen_early = 0;
+  longint unsigned tx_loads_checked = 0;
+  longint unsigned conflicts_checked = 0;
+  int unsigned     conflict_abort_max = 0;
+  int unsigned     conflict_rsp_max = 0;
+  longint unsigned conflict_rsp_count = 0;
+  longint unsigned snoops_in_commit = 0;
 
   // counters
   longint unsigned loads_checked = 0;
@@ -95,11 +174,17 @@ package tb_model_pkg;
     return loads[id].valid && dw_of(address) == loads[id].dw && loads[id].be[address[2:0]];
   endfunction
 
-  function automatic void add_candidate(int id, int lane, logic [7:0] value, int unsigned ver, bit is_pending);
+  function automatic void add_candidate(int id, int lane, logic [7:0] value, int unsigned ver, bit is_pending,
+                                        bit is_own = 1'b0);
     foreach (candidates[id][lane][c]) begin
-      if (candidates[id][lane][c].value == value && candidates[id][lane][c].pending == is_pending) return;
+      if (candidates[id][lane][c].value == value && candidates[id][lane][c].pending == is_pending &&
+          candidates[id][lane][c].own == is_own) return;
     end
-    candidates[id][lane].push_back('{value: value, version: ver, pending: is_pending});
+    candidates[id][lane].push_back('{value: value, version: ver, pending: is_pending, own: is_own});
+  endfunction
+
+  function automatic bit tx_live(int unsigned txn);
+    return txn != 0 && txn == tx_id && tx_state == CoreActive;
   endfunction
 
   // The view of a load is its newest older store still pending, else the golden value.
@@ -132,6 +217,9 @@ package tb_model_pkg;
 
   function automatic bit is_live(addr_t address, logic [7:0] value);
     if (value == golden(address)) return 1'b1;
+    if (tx_stores.exists(address)) begin
+      foreach (tx_stores[address][i]) if (tx_stores[address][i].value == value) return 1'b1;
+    end
     if (pending.exists(address)) begin
       foreach (pending[address][i]) if (pending[address][i].value == value) return 1'b1;
     end
@@ -176,6 +264,19 @@ package tb_model_pkg;
   // core side
   function automatic void dut_store(longint unsigned seq, dw_t dw, logic [7:0] be, logic [DwBits-1:0] data);
     addr_t address;
+
+    // stores of a transaction wait for its commit, stores in ABORTED are dropped
+    if (tx_state == CoreAborted) return;
+    if (tx_state == CoreActive) begin
+      /*verilator unroll_disable*/
+      for (int lane = 0; lane < DwBytes; lane++) begin
+        if (be[lane]) tx_stores[dw_address(dw) + addr_t'(lane)].push_back('{seq: seq, value: data[8*lane+:8]});
+      end
+      tx_store_lines[line_of_dw(dw)] = 1'b1;
+      tx_touched[line_of_dw(dw)] = 1'b1;
+      tx_log[tx_id].stores++;
+      return;
+    end
     /*verilator unroll_disable*/
     for (int lane = 0; lane < DwBytes; lane++) begin
       if (be[lane]) begin
@@ -190,12 +291,35 @@ package tb_model_pkg;
     line_t line;
     if (loads[id].valid) fail($sformatf("load id %0d accepted while still outstanding", id));
     line = line_of_dw(dw);
-    loads[id] = '{valid: 1'b1, seq: seq, dw: dw, be: be, may_error: 1'b0, accepted: cycle};
+    loads[id] = '{valid: 1'b1, seq: seq, dw: dw, be: be, may_error: 1'b0, accepted: cycle, txn: 0, own_mask: '0,
+                  own_data: '0, commit_check: 1'b0, expected: '0};
     if (error_window.exists(line) && error_window[line] > 0) loads[id].may_error = 1'b1;
+    if (tx_state == CoreActive) begin
+      loads[id].txn = tx_id;
+      tx_touched[line] = 1'b1;
+      tx_log[tx_id].loads++;
+    end
     /*verilator unroll_disable*/
     for (int lane = 0; lane < DwBytes; lane++) begin
       candidates[id][lane].delete();
-      if (be[lane]) add_view(id, lane);
+      if (!be[lane]) continue;
+      if (loads[id].txn != 0) own_view(id, lane);
+      add_view(id, lane);
+    end
+  endfunction
+
+  // the newest store of the running transaction accepted before the load
+  function automatic void own_view(int id, int lane);
+    addr_t address;
+    address = dw_address(loads[id].dw) + addr_t'(lane);
+    if (!tx_stores.exists(address)) return;
+    for (int i = tx_stores[address].size() - 1; i >= 0; i--) begin
+      if (tx_stores[address][i].seq < loads[id].seq) begin
+        add_candidate(id, lane, tx_stores[address][i].value, 0, 1'b1, 1'b1);
+        loads[id].own_mask[lane] = 1'b1;
+        loads[id].own_data[8*lane+:8] = tx_stores[address][i].value;
+        return;
+      end
     end
   endfunction
 
@@ -214,11 +338,12 @@ package tb_model_pkg;
     int unsigned now_version;
     lane = int'(address[2:0]);
     now_version = version(address);
+    if (seen.own) return;
     /*verilator unroll_disable*/
     for (int other = 0; other < NumLoadIds; other++) begin
       if (other == id || !covers(other, address)) continue;
       for (int c = candidates[other][lane].size() - 1; c >= 0; c--) begin
-        if (candidates[other][lane][c].pending) continue;
+        if (candidates[other][lane][c].pending || candidates[other][lane][c].own) continue;
         if (!seen.pending) begin
           if (loads[other].seq > loads[id].seq && candidates[other][lane][c].version < seen.version)
             candidates[other][lane].delete(c);
@@ -257,6 +382,19 @@ package tb_model_pkg;
                          id, dw_address(loads[id].dw), lane, data[8*lane+:8], legal_list(id, lane)));
         end
         order_loads(id, address, candidates[id][lane][match]);
+        if (loads[id].commit_check && data[8*lane+:8] != loads[id].expected[8*lane+:8] &&
+            (loads[id].own_mask[lane] || !uncertain_value(address, data[8*lane+:8]))) begin
+          fail($sformatf("load id %0d of committed transaction %0d at 0x%h lane %0d returned %02h, memory held %02h at the commit",
+                         id, loads[id].txn, dw_address(loads[id].dw), lane, data[8*lane+:8],
+                         loads[id].expected[8*lane+:8]));
+        end
+      end
+      if (tx_live(loads[id].txn)) begin
+        tx_loads.push_back('{id: id, dw: loads[id].dw, be: loads[id].be, own_mask: loads[id].own_mask,
+                             own_data: loads[id].own_data, data: data});
+        if ((loads[id].be & ~loads[id].own_mask) != '0 && !tx_read_lines.exists(line_of_dw(loads[id].dw))) begin
+          tx_read_lines[line_of_dw(loads[id].dw)] = cycle;
+        end
       end
     end
     loads[id].valid = 1'b0;
@@ -295,6 +433,7 @@ package tb_model_pkg;
     addr_t address;
     logic [7:0] value;
     int index;
+    tx_leak_check(line, data, what);
     /*verilator unroll_disable*/
     for (int b = 0; b < LineBytes; b++) begin
       address = line_address(line) + addr_t'(b);
@@ -401,6 +540,13 @@ package tb_model_pkg;
     end
     pending.delete();
     error_window.delete();
+    if (tx_state != CoreIdle) tx_finish(TxLostAtReset, CauseNone, '0, 1'b0);
+    tx_clear();
+    snoop_watch.delete();
+    recent_snoops.delete();
+    conflict_snoop.delete();
+    abort_lines.delete();
+    holds.delete();
   endfunction
 
   function automatic int certain_pending(output string first);
@@ -415,6 +561,279 @@ package tb_model_pkg;
       end
     end
     return count;
+  endfunction
+
+  function automatic bit uncertain_value(addr_t address, logic [7:0] value);
+    if (!pending.exists(address)) return 1'b0;
+    foreach (pending[address][i]) if (pending[address][i].uncertain && pending[address][i].value == value) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // transactions: the core BFM drives the state from the control port and the abort report
+
+  function automatic void tx_clear();
+    tx_state = CoreIdle;
+    tx_id = 0;
+    tx_depth = 0;
+    tx_cause = CauseNone;
+    tx_abort_seen = 0;
+    tx_report_due = 0;
+    tx_commit_waiting = 1'b0;
+    tx_applied = 1'b0;
+    tx_irq_any = 1'b0;
+    tx_must_abort = "";
+    tx_stores.delete();
+    tx_store_lines.delete();
+    tx_read_lines.delete();
+    tx_touched.delete();
+    tx_loads.delete();
+  endfunction
+
+  // BEGIN answered in IDLE: it waited for the store buffer, so every older store is in its line
+  function automatic void tx_start(int unsigned txn, longint unsigned begin_seq);
+    dut_fence(begin_seq);
+    tx_clear();
+    tx_state = CoreActive;
+    tx_id = txn;
+    tx_depth = 1;
+    tx_active_since = cycle;
+    tx_fills_at_begin = fills_seen;
+    tx_last = txn;
+    tx_begun++;
+    tx_log[txn] = '{id: txn, outcome: TxRunning, cause: CauseNone, code: '0, reported: 1'b0, report_rise: 0,
+                    begun: cycle, ended: 0, loads: 0, stores: 0, max_depth: 1};
+  endfunction
+
+  function automatic void tx_nest(int unsigned depth);
+    tx_depth = depth;
+    if (depth > tx_log[tx_id].max_depth) tx_log[tx_id].max_depth = depth;
+  endfunction
+
+  function automatic void tx_finish(tx_outcome_e outcome, adl_cause_e cause, logic [7:0] code, bit reported);
+    if (tx_id == 0 || !tx_log.exists(tx_id)) return;
+    tx_log[tx_id].outcome = outcome;
+    tx_log[tx_id].cause = cause;
+    tx_log[tx_id].code = code;
+    tx_log[tx_id].reported = reported;
+    tx_log[tx_id].ended = cycle;
+    if (outcome == TxCommitted) tx_commits++;
+    if (outcome == TxAborted) tx_aborts[cause]++;
+  endfunction
+
+  // Reads are checked against memory just before the writes land, then the writes land at once.
+  function automatic void tx_commit_apply(string evidence);
+    addr_t address;
+    logic [7:0] value;
+    if (tx_applied) return;
+    if (tx_must_abort != "") fail($sformatf("transaction %0d committed after %s", tx_id, tx_must_abort));
+    foreach (tx_loads[i]) begin
+      /*verilator unroll_disable*/
+      for (int lane = 0; lane < DwBytes; lane++) begin
+        if (!tx_loads[i].be[lane]) continue;
+        address = dw_address(tx_loads[i].dw) + addr_t'(lane);
+        value = tx_loads[i].data[8*lane+:8];
+        if (tx_loads[i].own_mask[lane]) begin
+          if (value != tx_loads[i].own_data[8*lane+:8]) begin
+            fail($sformatf("transaction %0d committed (%s) after reading %02h at 0x%h instead of its own store %02h",
+                           tx_id, evidence, value, address, tx_loads[i].own_data[8*lane+:8]));
+          end
+          continue;
+        end
+        if (value != golden(address) && !uncertain_value(address, value)) begin
+          fail($sformatf("transaction %0d committed (%s) after reading %02h at 0x%h, which memory no longer held (%02h)",
+                         tx_id, evidence, value, address, golden(address)));
+        end
+      end
+      tx_loads_checked++;
+    end
+    /*verilator unroll_disable*/
+    for (int id = 0; id < NumLoadIds; id++) begin
+      if (!loads[id].valid || loads[id].txn != tx_id) continue;
+      loads[id].commit_check = 1'b1;
+      for (int lane = 0; lane < DwBytes; lane++) begin
+        loads[id].expected[8*lane+:8] = loads[id].own_mask[lane] ? loads[id].own_data[8*lane+:8] :
+                                        golden(dw_address(loads[id].dw) + addr_t'(lane));
+      end
+    end
+    foreach (tx_stores[a]) begin
+      set_golden(a, tx_stores[a][tx_stores[a].size()-1].value, tx_stores[a][tx_stores[a].size()-1].seq);
+      stores_placed++;
+    end
+    foreach (tx_stores[a]) refresh(a);
+    foreach (tx_store_lines[l]) store_lines[l] = 1'b1;
+    tx_applied = 1'b1;
+  endfunction
+
+  // At an abort the stores vanish, reads in flight may return anything they could see, and
+  // the home node must hold the value from before the transaction for every line written.
+  function automatic void tx_abort_apply();
+    int unsigned txn;
+    txn = tx_id;
+    if (tx_applied) fail($sformatf("transaction %0d aborted after snoop data had shown its commit", txn));
+    tx_stores.delete();
+    /*verilator unroll_disable*/
+    for (int id = 0; id < NumLoadIds; id++) begin
+      if (!loads[id].valid || loads[id].txn != txn) continue;
+      for (int lane = 0; lane < DwBytes; lane++) if (loads[id].be[lane]) add_view(id, lane);
+    end
+    foreach (tx_store_lines[l]) abort_lines.push_back(l);
+  endfunction
+
+  // abort seen in ACTIVE, by a report or by a StatusAborted response
+  function automatic void tx_enter_aborted(adl_cause_e cause, bit by_report);
+    tx_state = CoreAborted;
+    tx_cause = cause;
+    if (by_report) begin
+      tx_abort_seen = cycle;
+      tx_log[tx_id].report_rise = cycle;
+    end else begin
+      tx_report_due = cycle + 8;
+    end
+    tx_commit_waiting = 1'b0;
+    tx_abort_apply();
+    tx_finish(TxAborted, cause, '0, 1'b1);
+  endfunction
+
+  // explicit and nesting aborts end at once
+  function automatic void tx_end_aborted(adl_cause_e cause, logic [7:0] code);
+    tx_state = CoreAborted;
+    tx_abort_apply();
+    tx_finish(TxAborted, cause, code, 1'b0);
+    tx_clear();
+  endfunction
+
+  function automatic void tx_end_committed();
+    if (!tx_applied) tx_commit_apply("commit response");
+    tx_finish(TxCommitted, CauseNone, '0, 1'b0);
+    tx_clear();
+  endfunction
+
+  // Data of the running transaction may leave only once its outermost commit has started.
+  function automatic void tx_leak_check(line_t line, line_data_t data, string what);
+    addr_t address;
+    logic [7:0] value;
+    if (tx_state != CoreActive || tx_applied) return;
+    /*verilator unroll_disable*/
+    for (int b = 0; b < LineBytes; b++) begin
+      address = line_address(line) + addr_t'(b);
+      value = data[8*b+:8];
+      if (!tx_stores.exists(address) || value == golden(address)) continue;
+      foreach (tx_stores[address][i]) begin
+        if (tx_stores[address][i].value != value) continue;
+        if (!tx_commit_waiting) begin
+          fail($sformatf("%s of line 0x%h byte %0d carried %02h, an uncommitted store of transaction %0d",
+                         what, line, b, value, tx_id));
+        end
+        tx_commit_apply($sformatf("%s of line 0x%h", what, line));
+        tx_commits_seen_early++;
+        return;
+      end
+    end
+  endfunction
+
+  // snoops to the core: a SNP_INVAL of a line the running transaction has read must abort it
+  function automatic int unsigned snoop_sent(line_t line, adl_snp_op_e op, bit req_tx, longint unsigned accepted);
+    snoop_note_t note;
+    snoop_serial++;
+    note = '{index: snoop_serial, line: line, op: op, req_tx: req_tx, accepted: accepted,
+             txn: (tx_state == CoreActive) ? tx_id : 0};
+    recent_snoops.push_back(note);
+    if (note.txn != 0 && tx_commit_waiting) snoops_in_commit++;
+    if (recent_snoops.size() > 32) void'(recent_snoops.pop_front());
+    if (note.txn != 0 && op == SnpInval) snoop_watch.push_back(note);
+    return snoop_serial;
+  endfunction
+
+  function automatic void snoop_answered(int unsigned index, int unsigned latency);
+    if (!conflict_snoop.exists(index)) return;
+    conflict_snoop.delete(index);
+    conflict_rsp_count++;
+    if (latency > conflict_rsp_max) conflict_rsp_max = latency;
+  endfunction
+
+  // Called every cycle after the core port was sampled. A watched snoop counts once its
+  // acceptance cycle has passed: the line was read by an answered load before it, and no
+  // outermost commit had been accepted before it.
+  function automatic void check_conflicts();
+    int unsigned txn;
+    for (int i = snoop_watch.size() - 1; i >= 0; i--) begin
+      if (cycle < snoop_watch[i].accepted) continue;
+      txn = snoop_watch[i].txn;
+      if (!conflict_snoop.exists(snoop_watch[i].index)) begin
+        if (txn != tx_id || tx_state != CoreActive || !tx_read_lines.exists(snoop_watch[i].line) ||
+            tx_read_lines[snoop_watch[i].line] >= snoop_watch[i].accepted ||
+            (tx_commit_waiting && tx_commit_accepted < snoop_watch[i].accepted)) begin
+          snoop_watch.delete(i);
+          continue;
+        end
+        conflict_snoop[snoop_watch[i].index] = 1'b1;
+        conflicts_checked++;
+      end
+      if (tx_log[txn].outcome == TxCommitted) begin
+        fail($sformatf("transaction %0d committed after a SNP_INVAL of line 0x%h it had read (accepted in cycle %0d)",
+                       txn, snoop_watch[i].line, snoop_watch[i].accepted));
+      end
+      if (tx_log[txn].outcome == TxLostAtReset || (tx_log[txn].outcome == TxAborted && !tx_log[txn].reported)) begin
+        snoop_watch.delete(i);
+      end else if (tx_log[txn].report_rise != 0) begin
+        if (tx_log[txn].report_rise > snoop_watch[i].accepted &&
+            int'(tx_log[txn].report_rise - snoop_watch[i].accepted) > int'(conflict_abort_max)) begin
+          conflict_abort_max = int'(tx_log[txn].report_rise - snoop_watch[i].accepted);
+        end
+        snoop_watch.delete(i);
+      end else if (cycle >= snoop_watch[i].accepted + 4) begin
+        fail($sformatf("SNP_INVAL of line 0x%h, read by transaction %0d, accepted in cycle %0d raised no abort report within 4 cycles",
+                       snoop_watch[i].line, txn, snoop_watch[i].accepted));
+      end
+    end
+  endfunction
+
+  // a cause must have a source: a snoop of the footprint, a fill, or irq_i
+  function automatic void check_cause(adl_cause_e cause, longint unsigned rise);
+    bit found;
+    case (cause)
+      CauseConflict, CauseNontxConflict: begin
+        found = 1'b0;
+        foreach (recent_snoops[i]) begin
+          if (recent_snoops[i].accepted + 4 < rise || recent_snoops[i].accepted >= rise) continue;
+          if (recent_snoops[i].req_tx != (cause == CauseConflict)) continue;
+          if (tx_store_lines.exists(recent_snoops[i].line) ||
+              (recent_snoops[i].op == SnpInval && (tx_touched.exists(recent_snoops[i].line) || sig_build))) begin
+            found = 1'b1;
+          end
+        end
+        if (!found) begin
+          fail($sformatf({"transaction %0d reported %s in cycle %0d, but no snoop with that req_tx in the 4 cycles before",
+                          " was a SNP_INVAL of a line it accessed or a snoop of a line it stored to"},
+                         tx_id, cause.name(), rise));
+        end
+      end
+      CauseCapacity: begin
+        if (fills_seen == tx_fills_at_begin) fail($sformatf("transaction %0d reported a capacity abort with no fill since it began", tx_id));
+      end
+      CauseInterrupt: begin
+        if (!tx_irq_any) fail($sformatf("transaction %0d reported an interrupt abort, but irq_i was never high in it", tx_id));
+      end
+      default: fail($sformatf("abort report with cause %s", cause.name()));
+    endcase
+  endfunction
+
+  // single writer at the boundary: one agent in E or M and nobody else, or any number in S
+  function automatic void set_holder(line_t line, int unsigned agent, int unsigned state, string why);
+    int owners;
+    int sharers;
+    if (!holds.exists(line)) for (int a = 0; a < NumAgents; a++) holds[line][a] = HoldNone;
+    holds[line][agent] = state;
+    owners = 0;
+    sharers = 0;
+    for (int a = 0; a < NumAgents; a++) begin
+      if (holds[line][a] == HoldOwned) owners++;
+      if (holds[line][a] == HoldShared) sharers++;
+    end
+    if (owners > 1 || (owners == 1 && sharers > 0)) begin
+      fail($sformatf("line 0x%h has %0d writers and %0d readers after %s (agent %0d)", line, owners, sharers, why,
+                     agent));
+    end
   endfunction
 
 endpackage

@@ -22,6 +22,7 @@ module tb_peer
     bit         is_store;
     dw_t        dw;
     logic [7:0] be;
+    bit         tx;
   } op_t;
 
   typedef struct {
@@ -35,12 +36,16 @@ module tb_peer
   int unsigned evict_permille = 10;
   int unsigned capacity = 6;
   int unsigned snoop_delay_max = 4;
+  int unsigned run_max = 1;
+  int unsigned tx_permille = 0;
   line_t       pool[$];
 
   adl_mesi_e   state[line_t];
   line_data_t  data[line_t];
   op_t         directed[$];
+  op_t         run[$];
   op_t         current;
+  op_t         run_rest[$];
   bit          have_op = 1'b0;
   bit          waiting = 1'b0;
   snoop_wait_t snoop_queue[$];
@@ -48,6 +53,7 @@ module tb_peer
   longint unsigned loads_done = 0;
   longint unsigned stores_done = 0;
   longint unsigned misses = 0;
+  longint unsigned tx_runs = 0;
 
   initial begin
     req_valid_o = 1'b0;
@@ -57,16 +63,24 @@ module tb_peer
   end
 
   // program interface
-  function automatic void load(dw_t dw, logic [7:0] be = 8'hff);
-    directed.push_back('{is_store: 1'b0, dw: dw, be: be});
+  // tx marks the request of the access as transactional, which the home node passes on in req_tx
+  function automatic void load(dw_t dw, logic [7:0] be = 8'hff, bit tx = 1'b0);
+    directed.push_back('{is_store: 1'b0, dw: dw, be: be, tx: tx});
   endfunction
 
-  function automatic void store(dw_t dw, logic [7:0] be = 8'hff);
-    directed.push_back('{is_store: 1'b1, dw: dw, be: be});
+  function automatic void store(dw_t dw, logic [7:0] be = 8'hff, bit tx = 1'b0);
+    directed.push_back('{is_store: 1'b1, dw: dw, be: be, tx: tx});
   endfunction
 
   function automatic bit idle();
-    return directed.size() == 0 && !have_op && !waiting && snoop_queue.size() == 0;
+    return directed.size() == 0 && run.size() == 0 && !have_op && !waiting && snoop_queue.size() == 0;
+  endfunction
+
+  function automatic void set_state(line_t line, adl_mesi_e value);
+    if (value == MesiI) state.delete(line);
+    else state[line] = value;
+    tb_model_pkg::set_holder(line, Agent, value == MesiI ? HoldNone : (value == MesiS ? HoldShared : HoldOwned),
+                             $sformatf("peer %0d took %s", Agent, value.name()));
   endfunction
 
   function automatic bit pop_dirty(output line_t line, output line_data_t line_data);
@@ -74,7 +88,7 @@ module tb_peer
       if (state[l] == MesiM) begin
         line = l;
         line_data = data[l];
-        state.delete(l);
+        set_state(l, MesiI);
         return 1'b1;
       end
     end
@@ -85,6 +99,8 @@ module tb_peer
     state.delete();
     data.delete();
     directed.delete();
+    run.delete();
+    run_rest.delete();
     snoop_queue.delete();
     have_op = 1'b0;
     waiting = 1'b0;
@@ -123,7 +139,7 @@ module tb_peer
       end
     end
     if (op.is_store) begin
-      state[line] = MesiM;
+      if (state_of(line) != MesiM) set_state(line, MesiM);
       stores_done++;
     end else begin
       loads_done++;
@@ -138,7 +154,32 @@ module tb_peer
     op.is_store = chance(store_permille);
     op.dw = {line, 3'(urange(0, 7))};
     op.be = chance(500) ? 8'hff : 8'(urange(1, 255));
+    op.tx = 1'b0;
     return op;
+  endfunction
+
+  // A run is 1 to run_max doublewords of one line, all loads or all stores. A transactional
+  // run is performed in one cycle once the line is held, so it commits and never aborts.
+  function automatic void random_run();
+    op_t op;
+    int unsigned length;
+    int unsigned first;
+    op = random_op();
+    length = urange(1, run_max);
+    first = urange(0, 8 - length);
+    op.tx = tx_permille != 0 && chance(tx_permille);
+    if (op.tx) tx_runs++;
+    for (int unsigned i = 0; i < length; i++) begin
+      op.dw = {line_of_dw(op.dw), 3'(first + i)};
+      if (i != 0) op.be = chance(500) ? 8'hff : 8'(urange(1, 255));
+      run.push_back(op);
+    end
+  endfunction
+
+  function automatic void perform_current();
+    perform(current);
+    foreach (run_rest[i]) perform(run_rest[i]);
+    run_rest.delete();
   endfunction
 
   always @(posedge clk_i) begin
@@ -161,9 +202,9 @@ module tb_peer
         line = line_of_dw(current.dw);
         if (!waiting || grant_i.line != line) fail($sformatf("peer %0d got a grant it did not ask for", Agent));
         if (current.is_store && grant_i.state != MesiE) fail($sformatf("peer %0d store granted S", Agent));
-        state[line] = grant_i.state;
         data[line] = grant_i.data;
-        perform(current);
+        set_state(line, grant_i.state);
+        perform_current();
         waiting = 1'b0;
         have_op = 1'b0;
       end
@@ -178,10 +219,10 @@ module tb_peer
         response.has_data = held == MesiM;
         response.data = data.exists(line) ? data[line] : '0;
         if (answer.snoop.op == SnpShared && held != MesiI) begin
-          state[line] = MesiS;
+          set_state(line, MesiS);
           response.state = MesiS;
         end else begin
-          state.delete(line);
+          if (held != MesiI) set_state(line, MesiI);
           response.state = MesiI;
         end
         rsp_o <= response;
@@ -189,11 +230,16 @@ module tb_peer
       end
 
       if (!waiting && !have_op) begin
-        if (directed.size() != 0) begin
-          current = directed.pop_front();
+        if (run.size() == 0 && directed.size() == 0 && pool.size() != 0 && op_permille != 0 && chance(op_permille)) begin
+          if (run_max > 1 || tx_permille != 0) random_run();
+          else run.push_back(random_op());
+        end
+        if (run.size() != 0) begin
+          current = run.pop_front();
           have_op = 1'b1;
-        end else if (pool.size() != 0 && op_permille != 0 && chance(op_permille)) begin
-          current = random_op();
+          while (current.tx && run.size() != 0) run_rest.push_back(run.pop_front());
+        end else if (directed.size() != 0) begin
+          current = directed.pop_front();
           have_op = 1'b1;
         end else if (state.size() != 0 && chance(evict_permille)) begin
           // spontaneous eviction
@@ -201,11 +247,11 @@ module tb_peer
           for (int skip = int'(urange(0, state.size() - 1)); skip > 0; skip--) void'(state.next(victim));
           if (!snoop_waiting(victim)) begin
             if (state[victim] == MesiM) begin
-              req_o <= '{op: PeerWrBack, line: victim, data: data[victim]};
+              req_o <= '{op: PeerWrBack, tx: 1'b0, line: victim, data: data[victim]};
               req_valid_o <= 1'b1;
               request_used = 1'b1;
             end
-            state.delete(victim);
+            set_state(victim, MesiI);
           end
         end
       end
@@ -215,21 +261,21 @@ module tb_peer
         permitted = current.is_store ? (state_of(line) == MesiE || state_of(line) == MesiM)
                                      : state_of(line) != MesiI;
         if (permitted) begin
-          perform(current);
+          perform_current();
           have_op = 1'b0;
         end else if (!state.exists(line) && state.size() >= capacity) begin
           foreach (state[l]) begin
             if (!snoop_waiting(l)) begin
               if (state[l] == MesiM) begin
-                req_o <= '{op: PeerWrBack, line: l, data: data[l]};
+                req_o <= '{op: PeerWrBack, tx: 1'b0, line: l, data: data[l]};
                 req_valid_o <= 1'b1;
               end
-              state.delete(l);
+              set_state(l, MesiI);
               break;
             end
           end
         end else begin
-          req_o <= '{op: current.is_store ? PeerRdUnique : PeerRdShared, line: line, data: '0};
+          req_o <= '{op: current.is_store ? PeerRdUnique : PeerRdShared, tx: current.tx, line: line, data: '0};
           req_valid_o <= 1'b1;
           waiting = 1'b1;
           misses++;

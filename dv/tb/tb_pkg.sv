@@ -26,6 +26,7 @@ package tb_pkg;
 
   typedef struct packed {
     peer_op_e   op;
+    logic       tx;
     line_t      line;
     line_data_t data;
   } peer_req_t;
@@ -47,6 +48,52 @@ package tb_pkg;
     logic       has_data;
     line_data_t data;
   } peer_rsp_t;
+
+  // register offsets
+  localparam logic [ApbAddrWidth-1:0] CsrStatus = 12'h008;
+  localparam logic [ApbAddrWidth-1:0] CsrControl = 12'h00c;
+  localparam logic [ApbAddrWidth-1:0] CsrFillError = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] CsrLastAbort = 12'h014;
+  localparam logic [ApbAddrWidth-1:0] CsrLastAbortLine = 12'h018;
+  localparam logic [ApbAddrWidth-1:0] CsrLastAbortLineHi = 12'h01c;
+  localparam logic [ApbAddrWidth-1:0] CsrAbortsFirst = 12'h020;
+  localparam logic [ApbAddrWidth-1:0] CsrCommits = 12'h038;
+  localparam logic [ApbAddrWidth-1:0] CsrLoads = 12'h03c;
+  localparam logic [ApbAddrWidth-1:0] CsrStores = 12'h040;
+  localparam logic [ApbAddrWidth-1:0] CsrDataEnables = 12'h044;
+  localparam logic [ApbAddrWidth-1:0] CsrTagEnables = 12'h048;
+  localparam logic [ApbAddrWidth-1:0] CsrGatedCycles = 12'h04c;
+  localparam logic [ApbAddrWidth-1:0] CsrCycles = 12'h05c;
+
+  // transactions of the core as the testbench sees them at the port
+  localparam int unsigned MaxDepth = 7;
+
+  typedef enum int {
+    CoreIdle,
+    CoreActive,
+    CoreAborted
+  } core_tx_state_e;
+
+  typedef enum int {
+    TxRunning,
+    TxCommitted,
+    TxAborted,
+    TxLostAtReset
+  } tx_outcome_e;
+
+  typedef struct {
+    int unsigned     id;
+    tx_outcome_e     outcome;
+    adl_cause_e      cause;
+    logic [7:0]      code;
+    bit              reported;
+    longint unsigned report_rise;
+    longint unsigned begun;
+    longint unsigned ended;
+    int unsigned     loads;
+    int unsigned     stores;
+    int unsigned     max_depth;
+  } tx_record_t;
 
   // simulation state shared by every model
   string test_name = "none";

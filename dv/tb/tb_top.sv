@@ -283,6 +283,7 @@ module tb_top
     last_progress = progress;
     if (stall > watchdog_limit) begin
       u_home.dump();
+      u_core.dump();
       fail($sformatf({"watchdog: no progress for %0d cycles (core: loads outstanding %0d queued %0d presented %0d,",
                       " stores queued %0d presented %0d, control presented %0d waiting %0d; peers idle %0d %0d;",
                       " home transactions %0d)"},
@@ -349,10 +350,11 @@ module tb_top
     u_peer1.op_permille = 0;
     u_home.probe_permille = 0;
     u_core.irq_permille = 0;
+    u_core.irq_pulse_permille = 0;
     wait_idle();
     u_core.control(CtrlFence);
     wait_idle();
-    foreach (tb_model_pkg::store_lines[l]) u_home.probe(l);
+    foreach (tb_model_pkg::store_lines[l]) u_home.probe_directory(l);
     wait_idle();
     count = tb_model_pkg::certain_pending(first);
     if (count != 0) fail($sformatf("%0d stored bytes never became visible, first %s", count, first));
@@ -366,6 +368,12 @@ module tb_top
     info($sformatf("home node: reads %0d fills %0d (errors %0d) snoops %0d snoop data %0d write-backs %0d",
                    u_home.dut_reads, u_home.dut_fills, u_home.dut_error_fills, u_home.dut_snoops,
                    u_home.dut_snoop_data, u_home.dut_write_backs));
+    if (tb_model_pkg::tx_begun != 0) begin
+      u_core.summary();
+      info($sformatf("home node: lines of aborted transactions checked in the L2 %0d, probed %0d",
+                     u_home.abort_lines_checked, u_home.abort_lines_probed));
+      if (tb_model_pkg::tx_state != CoreIdle) info($sformatf("transaction %0d still open at the end", tb_model_pkg::tx_id));
+    end
     verdict_printed = 1'b1;
     $display("TEST PASSED: %s", test_name);
     $finish;
@@ -379,6 +387,24 @@ module tb_top
     $display("MEASURE %s %0.4f target %0.4f %s", name, value, target, verdict);
   endfunction
 
+  // A test may start from its own initial block, which waits for test_go and claims its name.
+  // Each such test then compiles to a function of its own rather than into the dispatcher.
+  bit test_go = 1'b0;
+  bit test_claimed = 1'b0;
+
+  function automatic bit claim_test(string name);
+    if (test_name != name) return 1'b0;
+    test_claimed = 1'b1;
+    return 1'b1;
+  endfunction
+
+  task automatic start_claimed_test(output bit found);
+    test_go = 1'b1;
+    #1;
+    found = test_claimed;
+    if (found) wait (1'b0);
+  endtask
+
   `include "adl_tx_tests.svh"
   `include "adl_reg_tests.svh"
   `include "adl_tests.svh"
@@ -390,6 +416,7 @@ module tb_top
     void'($value$plusargs("watchdog=%d", watchdog_limit));
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     rng_seed(seed);
+    tb_model_pkg::sig_build = SigBuild != 0;
 
     // power-on reset as a falling edge, so flops with asynchronous reset leave their random state
     #1;

@@ -1,23 +1,5 @@
 localparam int unsigned BaseLine = 32'h0000_4000;
 
-// register map
-localparam logic [ApbAddrWidth-1:0] RegId = 12'h000;
-localparam logic [ApbAddrWidth-1:0] RegBuild = 12'h004;
-localparam logic [ApbAddrWidth-1:0] RegStatus = 12'h008;
-localparam logic [ApbAddrWidth-1:0] RegControl = 12'h00c;
-localparam logic [ApbAddrWidth-1:0] RegFillError = 12'h010;
-localparam logic [ApbAddrWidth-1:0] RegLoads = 12'h03c;
-localparam logic [ApbAddrWidth-1:0] RegStores = 12'h040;
-localparam logic [ApbAddrWidth-1:0] RegDataEnables = 12'h044;
-localparam logic [ApbAddrWidth-1:0] RegTagEnables = 12'h048;
-localparam logic [ApbAddrWidth-1:0] RegGatedCycles = 12'h04c;
-localparam logic [ApbAddrWidth-1:0] RegStoreDrops = 12'h050;
-localparam logic [ApbAddrWidth-1:0] RegFillErrors = 12'h054;
-localparam logic [ApbAddrWidth-1:0] RegMshrBusy = 12'h058;
-localparam logic [ApbAddrWidth-1:0] RegCycles = 12'h05c;
-localparam logic [ApbAddrWidth-1:0] RegLastMapped = 12'h05c;
-localparam logic [ApbDataWidth-1:0] IdValue = 32'h4144_4c01;
-
 function automatic line_t set_line(int unsigned set, int unsigned tag);
   int unsigned index;
   index = BaseLine + tag * NumSets + set;
@@ -44,29 +26,6 @@ endtask
 
 task automatic wait_agents();
   do @(posedge clk); while (agents_busy());
-endtask
-
-task automatic expect_read(logic [ApbAddrWidth-1:0] address, logic [ApbDataWidth-1:0] expected, string name);
-  logic [ApbDataWidth-1:0] data;
-  bit error;
-  u_apb.read(address, data, error);
-  if (error) fail($sformatf("read of %s raised PSLVERR", name));
-  if (data != expected) fail($sformatf("%s reads %08h, expected %08h", name, data, expected));
-endtask
-
-task automatic read_register(logic [ApbAddrWidth-1:0] address, output logic [ApbDataWidth-1:0] data);
-  bit error;
-  u_apb.read(address, data, error);
-  if (error) fail($sformatf("read of register 0x%03h raised PSLVERR", address));
-endtask
-
-task automatic expect_error(bit write, logic [ApbAddrWidth-1:0] address);
-  logic [ApbDataWidth-1:0] data;
-  bit error;
-  if (write) u_apb.write(address, 32'hffff_ffff, error);
-  else u_apb.read(address, data, error);
-  if (!error) fail($sformatf("%s of 0x%03h did not raise PSLVERR", write ? "write" : "read", address));
-  if (!write && data != '0) fail($sformatf("read of 0x%03h with PSLVERR returned %08h", address, data));
 endtask
 
 // single loads and stores, hit and miss
@@ -318,8 +277,11 @@ task automatic run_stream(string name, line_t loads_from[$], line_t stores_to[$]
   read_register(RegDataEnables, data_end);
   read_register(RegTagEnables, tag_end);
   if (u_home.dut_reads != reads) fail($sformatf("%0d accesses of the hit stream missed", u_home.dut_reads - reads));
-  measure($sformatf("hit_%s_loads_per_cycle", name), load_rate, 1.0, 1'b1);
-  measure($sformatf("hit_%s_stores_per_cycle", name), store_rate, 1.0, 1'b1);
+  // every hit stream has the same target, one load and one store per cycle together
+  $display("MEASURE hit_%s_loads_per_cycle %0.4f target 1.0000 (1 load + 1 store per cycle) %s", name, load_rate,
+           either(load_rate >= 1.0, "met", "missed"));
+  $display("MEASURE hit_%s_stores_per_cycle %0.4f target 1.0000 (1 load + 1 store per cycle) %s", name, store_rate,
+           either(store_rate >= 1.0, "met", "missed"));
   info($sformatf("%s stream: data-macro enables per access %0.3f, tag-macro enables per access %0.3f",
                  name, real'(data_end - data_start) / real'(2 * count), real'(tag_end - tag_start) / real'(2 * count)));
 endtask
@@ -517,30 +479,35 @@ task automatic test_fence_order();
   finish_test();
 endtask
 
-// BEGIN, COMMIT and ABORT answer ERROR and change nothing
+// COMMIT and ABORT outside a transaction answer ERROR and change nothing
 task automatic test_control_error_ops();
   line_t a;
   a = set_line(33, 0);
   apply_reset(4);
-  u_core.control(CtrlBegin);
   u_core.store(dw_at(a, 0));
   u_core.control(CtrlCommit);
   u_core.control(CtrlAbort, 8'h5a);
-  u_core.control(CtrlBegin);
-  u_core.control(CtrlBegin);
   u_core.store(dw_at(a, 1));
+  u_core.control(CtrlCommit);
+  u_core.control(CtrlAbort);
   u_core.control(CtrlFence);
   wait_idle();
-  expect_read(RegStatus, 32'h0, "STATUS after control ops");
+  expect_read(RegStatus, 32'h0, "STATUS after control ops outside a transaction");
+  expect_read(RegLastAbort, 32'h0, "LAST_ABORT after control ops outside a transaction");
+  for (int cause = 1; cause < NumCauses; cause++) begin
+    expect_read(RegAborts + ApbAddrWidth'(4 * (cause - 1)), 32'h0, reg_name(RegAborts + ApbAddrWidth'(4 * (cause - 1))));
+  end
+  expect_read(RegCommits, 32'h0, "COMMITS after control ops outside a transaction");
 
-  // the stores were plain, so a peer sees them at once
+  // the stores were plain, so a peer sees them at once, and irq_i outside a transaction has no effect
   u_peer0.load(dw_at(a, 0));
   u_peer0.load(dw_at(a, 1));
   wait_idle();
   u_core.irq_permille = 200;
-  u_core.control(CtrlBegin);
   for (int i = 0; i < 20; i++) u_core.load(dw_at(a, i % 8), 8'hff, urange(0, 3));
+  u_core.control(CtrlCommit);
   wait_idle();
+  u_core.irq_permille = 0;
   finish_test();
 endtask
 
@@ -622,54 +589,86 @@ task automatic test_regs_access();
   finish_test();
 endtask
 
-// random plain traffic with peers, backpressure, fill errors, irq and optional resets
-task automatic test_random(bit with_resets);
-  line_t pool[$];
-  int unsigned ops;
-  int unsigned resets;
-  longint unsigned reset_at[$];
+// Random plain traffic with peers, backpressure, fill errors, irq and optional resets. The only
+// control op is CtrlFence, so the traffic stays plain once transactions are built.
+function automatic void random_core_op(line_t pool[$], int unsigned fence_permille);
   dw_t dw;
   int unsigned pick;
-  ops = 4000;
-  void'($value$plusargs("ops=%d", ops));
-  for (int set = 0; set < 3; set++) for (int tag = 0; tag < 10; tag++) pool.push_back(set_line(17 * set + 1, tag));
-  for (int i = 0; i < 6; i++) pool.push_back(set_line(50 + i, 3));
+  dw = dw_at(pool[urange(0, pool.size() - 1)], urange(0, 7));
+  pick = urange(0, 999);
+  if (pick < fence_permille) u_core.control(CtrlFence);
+  else if (pick < fence_permille + (1000 - fence_permille) / 2) u_core.load(dw, random_be(), chance(500) ? 0 : urange(0, 3));
+  else u_core.store(dw, random_be(), chance(500) ? 0 : urange(0, 3));
+endfunction
 
-  u_home.credit_hold_permille = 300;
-  u_home.fill_error_permille = 10;
-  u_home.miss_latency_min = 2;
-  u_home.miss_latency_max = 60;
+task automatic restart_peers(line_t pool[$], int unsigned permille);
+  u_peer0.pool = pool;
+  u_peer1.pool = pool;
+  u_peer0.op_permille = permille;
+  u_peer1.op_permille = permille;
+endtask
+
+// The knobs are drawn from the seed, so the fixed seeds cover small and large pools, tight and
+// loose credits and fill-error rates. Plusargs override them.
+task automatic test_random(bit with_resets);
+  line_t pool[$];
+  int unsigned cycles;
+  int unsigned sets;
+  int unsigned tags;
+  int unsigned peer_permille;
+  int unsigned fence_permille;
+  int unsigned resets;
+  longint unsigned start;
+  longint unsigned next_reset;
+  cycles = 100_000;
+  void'($value$plusargs("cycles=%d", cycles));
+  // a few contended sets, or now and then a wide pool that keeps the MSHRs and the victims busy
+  if (chance(200)) begin
+    sets = urange(24, 64);
+    tags = urange(10, 16);
+  end else begin
+    sets = urange(1, 6);
+    tags = urange(6, 16);
+  end
+  for (int set = 0; set < int'(sets); set++) begin
+    for (int tag = 0; tag < int'(tags); tag++) pool.push_back(set_line((17 * set + 1) % NumSets, tag));
+  end
+  for (int i = 0; i < 6; i++) pool.push_back(set_line(50 + i, 20));
+  fence_permille = urange(5, 60);
+  peer_permille = chance(300) ? 0 : urange(20, 120);
+  u_home.credit_hold_permille = chance(300) ? 0 : urange(100, 700);
+  u_home.fill_error_permille = chance(300) ? 0 : urange(2, 40);
+  u_home.miss_latency_min = urange(2, 30);
+  u_home.miss_latency_max = u_home.miss_latency_min + urange(0, 80);
+  u_home.ack_delay = chance(200) ? urange(1, 100) : 0;
   u_core.irq_permille = 5;
   void'($value$plusargs("credit_hold=%d", u_home.credit_hold_permille));
   void'($value$plusargs("fill_error=%d", u_home.fill_error_permille));
+  void'($value$plusargs("peer_ops=%d", peer_permille));
+  info($sformatf("random: %0d cycles, %0d lines, fences %0d/1000, peers %0d/1000, credit hold %0d/1000, fill errors %0d/1000, miss latency %0d to %0d, WB_ACK delay %0d",
+                 cycles, pool.size(), fence_permille, peer_permille, u_home.credit_hold_permille,
+                 u_home.fill_error_permille, u_home.miss_latency_min, u_home.miss_latency_max, u_home.ack_delay));
   apply_reset(4);
-  u_peer0.pool = pool;
-  u_peer1.pool = pool;
-  u_peer0.op_permille = 60;
-  u_peer1.op_permille = 60;
+  restart_peers(pool, peer_permille);
 
-  resets = with_resets ? 3 : 0;
-  for (int unsigned r = 0; r < resets; r++) reset_at.push_back(longint'(urange(50, ops * 4 / 10)));
-  reset_at.sort();
-  for (int unsigned i = 0; i < ops; i++) begin
-    dw = dw_at(pool[urange(0, pool.size() - 1)], urange(0, 7));
-    pick = urange(0, 999);
-    if (pick < 470) u_core.load(dw, random_be(), chance(500) ? 0 : urange(0, 3));
-    else if (pick < 940) u_core.store(dw, random_be(), chance(500) ? 0 : urange(0, 3));
-    else if (pick < 980) u_core.control(CtrlFence);
-    else if (pick < 990) u_core.control(CtrlBegin);
-    else if (pick < 995) u_core.control(CtrlCommit);
-    else u_core.control(CtrlAbort);
+  // a reset every 2,000 to 20,000 cycles, with requests queued so one is presented at the first ready edge
+  start = cycle;
+  next_reset = with_resets ? start + 64'(urange(2000, 20000)) : '1;
+  resets = 0;
+  while (cycle - start < 64'(cycles)) begin
+    while (u_core.load_queue.size() + u_core.store_queue.size() + u_core.ctrl_queue.size() < 48) begin
+      random_core_op(pool, fence_permille);
+    end
+    @(posedge clk);
+    if (cycle >= next_reset) begin
+      apply_reset(urange(1, 4));
+      restart_peers(pool, peer_permille);
+      resets++;
+      next_reset = cycle + 64'(urange(2000, 20000));
+    end
   end
-
-  foreach (reset_at[r]) begin
-    wait_accepts(reset_at[r]);
-    apply_reset(urange(1, 4));
-    u_peer0.pool = pool;
-    u_peer1.pool = pool;
-    u_peer0.op_permille = 60;
-    u_peer1.op_permille = 60;
-  end
+  info($sformatf("random: %0d resets, %0d loads and %0d stores accepted", resets, u_core.loads_accepted,
+                 u_core.stores_accepted));
   wait_idle();
   finish_test();
 endtask
@@ -765,6 +764,196 @@ task automatic test_load_replay_younger_store();
                  delayed, reached));
   info($sformatf("cycles with a store waiting for a free entry: %0d", u_core.store_stall_cycles - stalls));
   if (reached == 0) fail("scenario not reached: no delayed load saw a younger store to its row accepted before its answer");
+  finish_test();
+endtask
+
+// Loads on one way while six or more store-buffer entries drain into it, so the drains are
+// urgent by occupancy. The replay bound puts the response at most five cycles after the first C1
+// cycle, which is seen at the port only for a load that enters C1 straight after acceptance: no
+// fill holds copy 0 here, and the load before it has left C1 (it is answered two cycles after its
+// last C1 cycle). Such a load is answered at most six cycles after acceptance. Loads that follow
+// each other more closely can wait in C0 behind a replay and are only checked for their data.
+localparam int unsigned LoadReplayBound = 6;
+
+task automatic test_load_vs_pressure_drain();
+  line_t lines[$];
+  line_t load_line;
+  longint unsigned base_stores;
+  longint unsigned stalls;
+  longint unsigned reads;
+  longint unsigned previous_answer;
+  int first_load;
+  int unsigned latency;
+  int unsigned worst;
+  int unsigned worst_close;
+  int checked;
+  int delayed;
+  int close;
+  int gap;
+  u_home.credit_hold_permille = 0;
+  apply_reset(4);
+  for (int k = 0; k < 8; k++) lines.push_back(way_line(0, k));
+  foreach (lines[k]) for (int dw = 0; dw < 8; dw++) u_core.store(dw_at(lines[k], dw));
+  u_core.control(CtrlFence);
+  wait_idle();
+  load_line = lines[0];
+  stalls = u_core.store_stall_cycles;
+  first_load = u_core.load_log.size();
+  reads = u_home.dut_reads;
+
+  // One single-byte store a cycle, each to another of the 28 rows of the other lines of way 0,
+  // keeps the buffer at six to eight entries. The loads change row each time, so the row buffer
+  // does not serve them, and start once the buffer has filled. Even rounds space the loads so
+  // that each enters C1 alone, odd rounds send them back to back.
+  for (int round = 0; round < 8; round++) begin
+    base_stores = u_core.stores_accepted;
+    for (int i = 0; i < 1500; i++) begin
+      u_core.store(dw_at(lines[1 + i % 7], 2 * ((i / 7) % 4) + (i / 28) % 2), 8'h01 << ((i + round) % 8));
+    end
+    for (int i = 0; i < 200; i++) begin
+      gap = (round % 2 == 0) ? urange(4, 9) : urange(0, 2);
+      u_core.load(dw_at(load_line, 2 * ((i + round) % 4) + round % 4 / 2), random_be(), gap, 0, base_stores + 24);
+    end
+    u_core.control(CtrlFence);
+    wait_idle();
+  end
+
+  // the load log is in answer order, which for hits is acceptance order
+  worst = 0;
+  worst_close = 0;
+  checked = 0;
+  delayed = 0;
+  close = 0;
+  previous_answer = 0;
+  for (int i = first_load; i < u_core.load_log.size(); i++) begin
+    latency = int'(u_core.load_log[i].answered - u_core.load_log[i].accepted);
+    if (u_core.load_log[i].accepted + 2 >= previous_answer) begin
+      checked++;
+      if (latency > 3) delayed++;
+      if (latency > worst) worst = latency;
+      if (latency > LoadReplayBound) begin
+        fail($sformatf("a load hit at 0x%h under urgent drains to its way was answered %0d cycles after acceptance, the replay bound allows %0d",
+                       dw_address(u_core.load_log[i].dw), latency, LoadReplayBound));
+      end
+    end else begin
+      close++;
+      if (latency > worst_close) worst_close = latency;
+    end
+    previous_answer = u_core.load_log[i].answered;
+  end
+  info($sformatf("%0d loads entering C1 alone under urgent drains: %0d delayed, slowest %0d cycles; %0d loads close behind another, slowest %0d cycles; %0d cycles with the store buffer full",
+                 checked, delayed, worst, close, worst_close, u_core.store_stall_cycles - stalls));
+  if (u_home.dut_reads != reads) fail("setup: an access missed, so a fill may have taken the way");
+  if (u_core.store_stall_cycles == stalls || delayed < 100) fail("setup: the drains delayed fewer than 100 of the checked loads");
+  finish_test();
+endtask
+
+// Misses with the fills held back fill the 32-entry load-wait pool, whatever the lines: the next
+// load is then held at the port until a fill frees entries. A missed load needs no free MSHR and
+// waits in the pool for one, so lines beyond the eighth do not hold the port. Only the lines of
+// the first 32 loads can have reads out, at most eight of them. The patterns are 12 lines with
+// four loads each interleaved, 40 lines with one load each, and 5 lines with eight loads each in
+// turn, where the pool is full after four lines.
+// Missed loads wait in the pool, and the lines without an MSHR wait in a queue of
+// MissLineQueue lines. The port may hold a load before the pool is full only while
+// that queue is full as well.
+localparam int unsigned MissLineQueue = 4;
+
+task automatic fill_wait_pool(int unsigned lines, int unsigned per_line, bit grouped, int unsigned tag, string what,
+                              inout string failures);
+  int unsigned peak;
+  int unsigned held;
+  int unsigned held_early;
+  int unsigned held_wrong;
+  int unsigned line;
+  int unsigned index;
+  int unsigned first_lines;
+  int unsigned accepted;
+  int unsigned lines_upto[$];
+  int first_load;
+  int answered;
+  int errors;
+  bit seen[int unsigned];
+  bit seen_all[int unsigned];
+  longint unsigned reads;
+  longint unsigned fills;
+  longint unsigned accepted_before;
+  longint unsigned expected_reads;
+  reads = u_home.dut_reads;
+  fills = u_home.dut_fills;
+  accepted_before = u_core.loads_accepted;
+  first_load = u_core.load_log.size();
+  lines_upto.push_back(0);
+  for (int unsigned i = 0; i < lines * per_line; i++) begin
+    line = grouped ? i / per_line : i % lines;
+    index = grouped ? i % per_line : i / lines;
+    if (i < Cfg.LoadWaitEntries) seen[line] = 1'b1;
+    seen_all[line] = 1'b1;
+    lines_upto.push_back(seen_all.num());
+    u_core.load(dw_at(set_line(2 + line, tag), index), random_be());
+  end
+  first_lines = seen.num();
+  peak = 0;
+  held = 0;
+  held_early = 0;
+  held_wrong = 0;
+  for (int c = 0; c < 400; c++) begin
+    @(posedge clk);
+    if (u_core.outstanding_count() > peak) peak = u_core.outstanding_count();
+    if (u_core.load_presented && !ld_req_ready) begin
+      accepted = int'(u_core.loads_accepted - accepted_before);
+      if (u_core.outstanding_count() == Cfg.LoadWaitEntries) held++;
+      else begin
+        held_early++;
+        if (lines_upto[accepted] < Cfg.MshrEntries + MissLineQueue) held_wrong++;
+      end
+    end
+  end
+  expected_reads = 64'((first_lines < Cfg.MshrEntries) ? first_lines : Cfg.MshrEntries);
+  info($sformatf("%s: %0d missed loads outstanding at most, the next load held %0d cycles with the pool full and %0d cycles before (%0d of them with fewer than %0d missed lines), %0d reads sent",
+                 what, peak, held, held_early, held_wrong, Cfg.MshrEntries + MissLineQueue, u_home.dut_reads - reads));
+  if (u_home.dut_fills != fills) fail($sformatf("%s: setup: a fill arrived before the pool was checked", what));
+  if (peak > Cfg.LoadWaitEntries) begin
+    failures = {failures, $sformatf("; %s: %0d missed loads accepted, the pool holds %0d", what, peak, Cfg.LoadWaitEntries)};
+  end else if (held_wrong != 0) begin
+    failures = {failures, $sformatf("; %s: the port held loads for %0d cycles with room in the pool and fewer than %0d missed lines",
+                                    what, held_wrong, Cfg.MshrEntries + MissLineQueue)};
+  end else if (peak == Cfg.LoadWaitEntries && held < 300) begin
+    failures = {failures, $sformatf("; %s: the load after a full pool was held for only %0d cycles", what, held)};
+  end
+  if (first_lines < Cfg.MshrEntries + MissLineQueue && peak < Cfg.LoadWaitEntries) begin
+    failures = {failures, $sformatf("; %s: the first %0d loads cover %0d lines, but only %0d missed loads were accepted",
+                                    what, Cfg.LoadWaitEntries, first_lines, peak)};
+  end
+  if (u_home.dut_reads - reads != expected_reads) begin
+    failures = {failures, $sformatf("; %s: %0d reads sent, expected %0d for the %0d lines of the first %0d loads",
+                                    what, u_home.dut_reads - reads, expected_reads, first_lines, Cfg.LoadWaitEntries)};
+  end
+  wait_idle();
+  if (u_home.dut_reads - reads != 64'(lines)) fail($sformatf("%s: %0d reads for %0d missed lines", what,
+                                                              u_home.dut_reads - reads, lines));
+
+  // the data of each answer is checked by the model as it arrives
+  answered = u_core.load_log.size() - first_load;
+  errors = 0;
+  for (int i = first_load; i < u_core.load_log.size(); i++) if (u_core.load_log[i].error) errors++;
+  if (answered != int'(lines * per_line) || errors != 0) begin
+    fail($sformatf("%s: %0d of %0d loads answered, %0d with error", what, answered, lines * per_line, errors));
+  end
+endtask
+
+task automatic test_wait_pool_full();
+  string failures;
+  failures = "";
+  u_home.credit_hold_permille = 0;
+  u_home.miss_latency_min = 500;
+  u_home.miss_latency_max = 500;
+  apply_reset(4);
+  wait_block_ready();
+  fill_wait_pool(12, 4, 1'b0, 5, "12 lines, loads interleaved", failures);
+  fill_wait_pool(40, 1, 1'b0, 6, "40 lines, one load each", failures);
+  fill_wait_pool(5, 8, 1'b1, 7, "5 lines, eight loads each in turn", failures);
+  if (failures != "") fail(failures.substr(2, failures.len() - 1));
   finish_test();
 endtask
 
@@ -908,29 +1097,36 @@ task automatic test_miss_merge_line();
   finish_test();
 endtask
 
-// design review DR9: a store waiting behind a spin loop of loads on its way becomes visible
+// Design review DR9: a store waiting behind a spin loop of loads on its way becomes visible
+// while the loop still runs. The interface gives no visibility bound, so none is claimed. The
+// probe goes out +drain_window cycles after the store is accepted, which is this testbench's own
+// time-out for the case, and the loop must still be running when the snoop is sent.
 task automatic test_drain_starvation();
-  int unsigned bound;
+  int unsigned window;
+  int unsigned spin;
   string where;
   line_t lines[$];
   line_t x;
-  line_t spin;
+  line_t spin_line;
   dw_t target;
   logic [7:0] be;
   longint unsigned base_loads;
   longint unsigned base_stores;
   longint unsigned loads_at_store;
+  longint unsigned last_spin_load;
   int first_snoop;
-  bound = 64;
-  void'($value$plusargs("drain_bound=%d", bound));
+  int snoop;
+  window = 1000;
+  spin = 2000;
+  void'($value$plusargs("drain_window=%d", window));
   u_home.credit_hold_permille = 0;
   apply_reset(4);
   for (int k = 0; k < 8; k++) lines.push_back(way_line(5, k));
   for (int trial = 0; trial < 16; trial++) begin
     x = lines[trial % 8];
-    spin = (trial < 8) ? x : lines[(trial + 1) % 8];
+    spin_line = (trial < 8) ? x : lines[(trial + 1) % 8];
     for (int dw = 0; dw < 8; dw++) u_core.store(dw_at(x, dw));
-    if (spin != x) for (int dw = 0; dw < 8; dw++) u_core.store(dw_at(spin, dw));
+    if (spin_line != x) for (int dw = 0; dw < 8; dw++) u_core.store(dw_at(spin_line, dw));
     u_core.control(CtrlFence);
     wait_idle();
 
@@ -938,27 +1134,35 @@ task automatic test_drain_starvation();
     base_stores = u_core.stores_accepted;
     target = dw_at(x, (trial * 3) % 8);
     be = 8'h01 << (trial % 8);
-    for (int i = 0; i < 300; i++) u_core.load(dw_at(spin, (trial * 3 + i / 4) % 8));
+    for (int i = 0; i < int'(spin); i++) u_core.load(dw_at(spin_line, (trial * 3 + i / 4) % 8));
     u_core.store(target, be, 0, base_loads + 40, 0);
     wait_stores(base_stores + 1);
     loads_at_store = u_core.loads_accepted;
-    wait_cycles(bound);
-    if (u_core.loads_accepted - loads_at_store < 64'(bound / 2)) begin
-      fail($sformatf("setup: the spin loop took only %0d loads in %0d cycles", u_core.loads_accepted - loads_at_store,
-                     bound));
+    wait_cycles(window);
+    if (u_core.loads_accepted - loads_at_store < 64'(window / 2) || u_core.load_queue.size() == 0) begin
+      fail($sformatf("setup: the spin loop took %0d loads in %0d cycles or ended before the probe",
+                     u_core.loads_accepted - loads_at_store, window));
     end
 
-    // the snoop takes the line with whatever has been written into it
+    // the snoop takes the line with whatever has been written into it, while the loop goes on
     first_snoop = u_home.snoop_log.size();
     u_home.probe(x);
     wait_idle();
-    if (last_snoop_of(x, first_snoop) < 0 || !u_home.snoop_log[last_snoop_of(x, first_snoop)].data) begin
-      fail("setup: the probe of the stored line brought no data");
+    snoop = last_snoop_of(x, first_snoop);
+    if (snoop < 0 || !u_home.snoop_log[snoop].data) fail("setup: the probe of the stored line brought no data");
+    last_spin_load = 0;
+    for (int i = u_core.load_log.size() - 1; i >= 0 && last_spin_load == 0; i--) begin
+      if (line_of_dw(u_core.load_log[i].dw) == spin_line) last_spin_load = u_core.load_log[i].accepted;
+    end
+    if (last_spin_load <= u_home.snoop_log[snoop].sent) begin
+      fail($sformatf("setup: the spin loop ended in cycle %0d, before the probe was sent in cycle %0d", last_spin_load,
+                     u_home.snoop_log[snoop].sent));
     end
     if (pending_bytes(target, be) != 0) begin
-      where = (spin == x) ? "its line" : "another line of its way";
-      fail($sformatf("trial %0d: a store to 0x%h was not in its line %0d cycles after acceptance under a spin loop of loads on %s",
-                     trial, dw_address(target), bound, where));
+      where = either(spin_line == x, "its line", "another line of its way");
+      fail($sformatf({"trial %0d: a store to 0x%h was not in its line when probed %0d cycles after acceptance, with a spin ",
+                      "loop of loads on %s still running (+drain_window is this testbench's time-out, the interface sets no bound)"},
+                     trial, dw_address(target), window, where));
     end
   end
   finish_test();
@@ -1042,7 +1246,7 @@ task automatic probe_and_expect(line_t line, bit inval, adl_mesi_e state, bit da
   index = last_snoop_of(line, first_snoop);
   if (u_home.snoop_log[index].state != state || u_home.snoop_log[index].data != data) begin
     fail($sformatf("%s: %s answered %s with data %0d, expected %s with data %0d", what,
-                   (inval != 0) ? "SNP_INVAL" : "SNP_SHARED", u_home.snoop_log[index].state.name(),
+                   either(inval != 0, "SNP_INVAL", "SNP_SHARED"), u_home.snoop_log[index].state.name(),
                    u_home.snoop_log[index].data, state.name(), data));
   end
   while (data && u_home.dut_snoop_data == data_beats && waited < 400) begin
@@ -1095,7 +1299,7 @@ task automatic test_snoop_outcomes();
   late = u_home.late_write_backs;
   for (int inval = 0; inval < 2; inval++) begin
     line = set_line(45 + inval, 0);
-    what = $sformatf("write-back entry with its data held, %s", (inval != 0) ? "SNP_INVAL" : "SNP_SHARED");
+    what = $sformatf("write-back entry with its data held, %s", either(inval != 0, "SNP_INVAL", "SNP_SHARED"));
     u_core.store(dw_at(line, 2));
     u_core.control(CtrlFence);
     wait_agents();
@@ -1112,7 +1316,7 @@ task automatic test_snoop_outcomes();
   for (int inval = 0; inval < 2; inval++) begin
     // M
     line = set_line(40, inval);
-    what = $sformatf("M line, %s", (inval != 0) ? "SNP_INVAL" : "SNP_SHARED");
+    what = $sformatf("M line, %s", either(inval != 0, "SNP_INVAL", "SNP_SHARED"));
     u_core.store(dw_at(line, 0));
     u_core.store(dw_at(line, 5), 8'h0f);
     u_core.control(CtrlFence);
@@ -1122,7 +1326,7 @@ task automatic test_snoop_outcomes();
 
     // E
     line = set_line(41, inval);
-    what = $sformatf("E line, %s", (inval != 0) ? "SNP_INVAL" : "SNP_SHARED");
+    what = $sformatf("E line, %s", either(inval != 0, "SNP_INVAL", "SNP_SHARED"));
     u_core.load(dw_at(line, 0));
     wait_idle();
     if (u_home.last_fill_state != MesiE) fail($sformatf("%s: setup: the line was granted %s", what, u_home.last_fill_state.name()));
@@ -1131,7 +1335,7 @@ task automatic test_snoop_outcomes();
 
     // S
     line = set_line(42, inval);
-    what = $sformatf("S line, %s", (inval != 0) ? "SNP_INVAL" : "SNP_SHARED");
+    what = $sformatf("S line, %s", either(inval != 0, "SNP_INVAL", "SNP_SHARED"));
     u_peer0.load(dw_at(line, 0));
     wait_idle();
     u_core.load(dw_at(line, 0));
@@ -1142,13 +1346,13 @@ task automatic test_snoop_outcomes();
 
     // never held
     line = set_line(43, inval);
-    what = $sformatf("absent line, %s", (inval != 0) ? "SNP_INVAL" : "SNP_SHARED");
+    what = $sformatf("absent line, %s", either(inval != 0, "SNP_INVAL", "SNP_SHARED"));
     probe_and_expect(line, inval[0], MesiI, 1'b0, what);
     expect_state_after_snoop(line, MesiI, what);
 
     // E line evicted silently
     line = set_line(44, 40 * inval);
-    what = $sformatf("clean line evicted, %s", (inval != 0) ? "SNP_INVAL" : "SNP_SHARED");
+    what = $sformatf("clean line evicted, %s", either(inval != 0, "SNP_INVAL", "SNP_SHARED"));
     u_core.load(dw_at(line, 0));
     wait_idle();
     for (int tag = 1; tag <= 16; tag++) begin
@@ -1160,7 +1364,7 @@ task automatic test_snoop_outcomes();
 
     // dirty line in its write-back entry, data taken and WB_ACK late
     line = set_line(47 + inval, 0);
-    what = $sformatf("write-back entry waiting for WB_ACK, %s", (inval != 0) ? "SNP_INVAL" : "SNP_SHARED");
+    what = $sformatf("write-back entry waiting for WB_ACK, %s", either(inval != 0, "SNP_INVAL", "SNP_SHARED"));
     u_core.store(dw_at(line, 6), 8'hf0);
     u_core.control(CtrlFence);
     wait_idle();
@@ -1544,38 +1748,79 @@ task automatic test_reset_lost_data();
   finish_test();
 endtask
 
+// Each test runs in a process of its own. Inlined into one process, the tests made a single
+// generated function that took the C++ compiler most of the build.
+int unsigned plain_selected = 0;
+
+`define ADL_PLAIN_TEST(number, call) initial begin wait (plain_selected == number); call; end
+
+`ADL_PLAIN_TEST(1, test_smoke())
+`ADL_PLAIN_TEST(2, test_reset_first_access())
+`ADL_PLAIN_TEST(3, test_link_credit_start())
+`ADL_PLAIN_TEST(4, test_miss_behind_writeback())
+`ADL_PLAIN_TEST(5, test_store_upgrade_shared())
+`ADL_PLAIN_TEST(6, test_load_hit_latency())
+`ADL_PLAIN_TEST(7, test_inplace_stream())
+`ADL_PLAIN_TEST(8, test_copy_stream())
+`ADL_PLAIN_TEST(9, test_random_hit_stream())
+`ADL_PLAIN_TEST(10, test_streaming_miss())
+`ADL_PLAIN_TEST(11, test_snoop_flood())
+`ADL_PLAIN_TEST(12, test_fill_error_waiters())
+`ADL_PLAIN_TEST(13, test_fence_order())
+`ADL_PLAIN_TEST(14, test_control_error_ops())
+`ADL_PLAIN_TEST(15, test_regs_access())
+`ADL_PLAIN_TEST(16, test_random(1'b0))
+`ADL_PLAIN_TEST(17, test_random(1'b1))
+`ADL_PLAIN_TEST(18, test_load_replay_younger_store())
+`ADL_PLAIN_TEST(19, test_hit_under_miss())
+`ADL_PLAIN_TEST(20, test_miss_merge_line())
+`ADL_PLAIN_TEST(21, test_drain_starvation())
+`ADL_PLAIN_TEST(22, test_warmup_spread())
+`ADL_PLAIN_TEST(23, test_snoop_outcomes())
+`ADL_PLAIN_TEST(24, test_snoop_vs_drain())
+`ADL_PLAIN_TEST(25, test_store_forwarding())
+`ADL_PLAIN_TEST(26, test_store_line_contention())
+`ADL_PLAIN_TEST(27, test_protocol_errored_upgrade())
+`ADL_PLAIN_TEST(28, test_protocol_writeback_credits())
+`ADL_PLAIN_TEST(29, test_protocol_read_before_ack())
+`ADL_PLAIN_TEST(30, test_reset_lost_data())
+`ADL_PLAIN_TEST(31, test_load_vs_pressure_drain())
+`ADL_PLAIN_TEST(32, test_wait_pool_full())
+
 task automatic run_test(string name);
   case (name)
-    "smoke": test_smoke();
-    "reset_first_access": test_reset_first_access();
-    "link_credit_start": test_link_credit_start();
-    "miss_behind_writeback": test_miss_behind_writeback();
-    "store_upgrade_shared": test_store_upgrade_shared();
-    "load_hit_latency": test_load_hit_latency();
-    "inplace_stream": test_inplace_stream();
-    "copy_stream": test_copy_stream();
-    "random_hit_stream": test_random_hit_stream();
-    "streaming_miss": test_streaming_miss();
-    "snoop_flood": test_snoop_flood();
-    "fill_error_waiters": test_fill_error_waiters();
-    "fence_order": test_fence_order();
-    "control_error_ops": test_control_error_ops();
-    "regs_access": test_regs_access();
-    "random_plain": test_random(1'b0);
-    "random_reset": test_random(1'b1);
-    "load_replay_younger_store": test_load_replay_younger_store();
-    "hit_under_miss": test_hit_under_miss();
-    "miss_merge_line": test_miss_merge_line();
-    "drain_starvation": test_drain_starvation();
-    "warmup_spread": test_warmup_spread();
-    "snoop_outcomes": test_snoop_outcomes();
-    "snoop_vs_drain": test_snoop_vs_drain();
-    "store_forwarding": test_store_forwarding();
-    "store_line_contention": test_store_line_contention();
-    "protocol_errored_upgrade": test_protocol_errored_upgrade();
-    "protocol_writeback_credits": test_protocol_writeback_credits();
-    "protocol_read_before_ack": test_protocol_read_before_ack();
-    "reset_lost_data": test_reset_lost_data();
+    "smoke": plain_selected = 1;
+    "reset_first_access": plain_selected = 2;
+    "link_credit_start": plain_selected = 3;
+    "miss_behind_writeback": plain_selected = 4;
+    "store_upgrade_shared": plain_selected = 5;
+    "load_hit_latency": plain_selected = 6;
+    "inplace_stream": plain_selected = 7;
+    "copy_stream": plain_selected = 8;
+    "random_hit_stream": plain_selected = 9;
+    "streaming_miss": plain_selected = 10;
+    "snoop_flood": plain_selected = 11;
+    "fill_error_waiters": plain_selected = 12;
+    "fence_order": plain_selected = 13;
+    "control_error_ops": plain_selected = 14;
+    "regs_access": plain_selected = 15;
+    "random_plain": plain_selected = 16;
+    "random_reset": plain_selected = 17;
+    "load_replay_younger_store": plain_selected = 18;
+    "hit_under_miss": plain_selected = 19;
+    "miss_merge_line": plain_selected = 20;
+    "drain_starvation": plain_selected = 21;
+    "warmup_spread": plain_selected = 22;
+    "snoop_outcomes": plain_selected = 23;
+    "snoop_vs_drain": plain_selected = 24;
+    "store_forwarding": plain_selected = 25;
+    "store_line_contention": plain_selected = 26;
+    "protocol_errored_upgrade": plain_selected = 27;
+    "protocol_writeback_credits": plain_selected = 28;
+    "protocol_read_before_ack": plain_selected = 29;
+    "reset_lost_data": plain_selected = 30;
+    "load_vs_pressure_drain": plain_selected = 31;
+    "wait_pool_full": plain_selected = 32;
     default: begin
       bit found;
       run_tx_test(name, found);
