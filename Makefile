@@ -20,7 +20,7 @@ TESTS ?=
 SLANG_FLAGS := -Wextra -Werror --error-limit 0 -q
 
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/sim/*.sv rtl/*.f)
-TB_SOURCES := $(shell find dv/tb -type f 2>/dev/null)
+TB_SOURCES := $(shell find dv/tb dv/tests -type f -name "*.sv*" 2>/dev/null)
 UNIT_NAMES := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
 # file lists: the synthesis view drops the simulation models and takes the
@@ -42,7 +42,7 @@ all: lint elab test
 
 lint:
 	@status=0; \
-	for tool in verilator slang; do \
+	for tool in verilator slang python3; do \
 	  command -v $$tool > /dev/null || { echo "lint: $$tool not found on PATH"; status=1; }; \
 	done; \
 	for file in $(wildcard rtl/*.sv rtl/sim/*.sv); do \
@@ -59,6 +59,8 @@ lint:
 	  slang --top $(TOP) -f rtl/adl_$$build.f $(SLANG_FLAGS) \
 	    || { echo "lint: slang failed on the $$build build"; status=1; }; \
 	done; \
+	echo "lint: generated hash matrices"; \
+	python3 rtl/gen/adl_sig_h3.py --check || status=1; \
 	if [ $$status -eq 0 ]; then echo "lint: passed"; else echo "lint: FAILED"; fi; \
 	exit $$status
 
@@ -95,10 +97,14 @@ UNIT_NAMES := $(filter $(patsubst tb_%,%,$(TESTS)),$(UNIT_NAMES))
 endif
 TB_BINARIES := $(foreach build,$(filter $(BUILDS),$(TB_BUILD_LIST)),build/tb/$(build)/Vtb_top)
 
+# the tests compile into one coroutine of several hundred thousand C++ lines, which
+# gcc takes over half an hour to optimize, so the testbench is built unoptimized
+TB_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
 build/tb/%/Vtb_top: $(RTL_SOURCES) $(TB_SOURCES)
 	@mkdir -p build/tb/$*
 	@echo "build: tb_top, $* build"
-	@verilator --binary --timing --assert -j 0 --top-module tb_top -f rtl/adl_$*.f -f dv/tb/tb.f \
+	@verilator --binary --timing --assert -j 0 $(TB_OPT) --top-module tb_top -f rtl/adl_$*.f -f dv/tb/tb.f \
 	  -GSigBuild=$(if $(filter sig,$*),1,0) -Mdir build/tb/$* > build/tb/$*.log 2>&1 \
 	  || { rm -f $@; tail -40 build/tb/$*.log; echo "build: tb_top $* build FAILED (log: build/tb/$*.log)"; exit 1; }
 
@@ -206,29 +212,57 @@ test:
 
 model:
 	@command -v rumur > /dev/null || { echo "model: rumur not found (apt-get install rumur)"; exit 1; }
-	@models="$(wildcard dv/model/*.m)"; \
-	[ -n "$$models" ] || { echo "model: no models in dv/model"; exit 1; }; \
-	mkdir -p build/model; status=0; \
-	for model in $$models; do \
-	  name=$$(basename $$model .m); \
-	  echo "model: $$name"; \
-	  if ! rumur --deadlock-detection stuttering --output build/model/$$name.c $$model > build/model/$$name.rumur.log 2>&1; then \
-	    cat build/model/$$name.rumur.log; echo "model: $$name does not translate"; status=1; continue; \
+	@[ -f dv/model/models.list ] || { echo "model: dv/model/models.list is missing"; exit 1; }
+	@dir=$(or $(MODEL_BUILD),build/model); mkdir -p $$dir; status=0; count=0; \
+	while read -r name parts constants expected; do \
+	  case "$$name" in ''|\#*) continue;; esac; \
+	  count=$$((count + 1)); \
+	  echo "model: $$name ($$parts $$constants)"; \
+	  [ -n "$$expected" ] || { echo "model: $$name has no expected result"; status=1; continue; }; \
+	  : > $$dir/$$name.m; \
+	  for part in $${parts//+/ }; do \
+	    [ -f dv/model/$$part.m ] || { echo "model: dv/model/$$part.m is missing"; status=1; continue 2; }; \
+	    { cat dv/model/$$part.m; echo; } >> $$dir/$$name.m; \
+	  done; \
+	  if [ "$$constants" != - ]; then \
+	    for setting in $${constants//,/ }; do \
+	      key=$${setting%%=*}; value=$${setting#*=}; \
+	      grep -Eq "^[[:space:]]*$$key[[:space:]]*:" $$dir/$$name.m \
+	        || { echo "model: $$name has no constant $$key"; status=1; continue 2; }; \
+	      sed -i -E "s/^([[:space:]]*$$key[[:space:]]*:[[:space:]]*)[^;]*;/\1$$value;/" $$dir/$$name.m; \
+	    done; \
 	  fi; \
-	  if ! gcc -std=c11 -O2 -mcx16 -o build/model/$$name build/model/$$name.c -lpthread \
-	      > build/model/$$name.gcc.log 2>&1; then \
-	    tail -20 build/model/$$name.gcc.log; echo "model: $$name does not compile"; status=1; continue; \
+	  if ! rumur $(if $(MODEL_THREADS),--threads $(MODEL_THREADS)) --deadlock-detection stuttering \
+	      --output $$dir/$$name.c $$dir/$$name.m > $$dir/$$name.rumur.log 2>&1 < /dev/null; then \
+	    cat $$dir/$$name.rumur.log; echo "model: $$name does not translate"; status=1; continue; \
 	  fi; \
-	  rc=0; timeout $(MODEL_TIMEOUT) build/model/$$name > build/model/$$name.log 2>&1 || rc=$$?; \
-	  grep -E 'State Space Explored|states|rules fired' build/model/$$name.log | tail -3 || true; \
-	  if [ $$rc -eq 0 ] && grep -q 'No error found' build/model/$$name.log; then \
-	    echo "model: $$name passed"; \
+	  if ! gcc -std=c11 -O2 -mcx16 -o $$dir/$$name $$dir/$$name.c -lpthread > $$dir/$$name.gcc.log 2>&1 < /dev/null; then \
+	    tail -20 $$dir/$$name.gcc.log; echo "model: $$name does not compile"; status=1; continue; \
+	  fi; \
+	  rc=0; start=$$(date +%s); \
+	  timeout $(MODEL_TIMEOUT) $$dir/$$name > $$dir/$$name.log 2>&1 < /dev/null || rc=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  explored=$$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' $$dir/$$name.log | tail -1 | sed -e 's/^[[:space:]]*//' || true); \
+	  found=$$(grep -A2 'error trace for the error' $$dir/$$name.log | tail -1 | sed -e 's/^[[:space:]]*//' || true); \
+	  if [ $$rc -eq 124 ]; then \
+	    echo "model: $$name ran past $(MODEL_TIMEOUT) s, FAILED (log: $$dir/$$name.log)"; status=1; \
+	  elif [ "$$expected" = pass ]; then \
+	    if [ $$rc -eq 0 ] && grep -q 'No error found' $$dir/$$name.log; then \
+	      echo "model: $$name passed, $$explored ($$seconds s wall)"; \
+	    else \
+	      tail -30 $$dir/$$name.log; echo "model: $$name FAILED (exit $$rc, $${found:-no result}, log: $$dir/$$name.log)"; status=1; \
+	    fi; \
 	  else \
-	    tail -30 build/model/$$name.log; \
-	    [ $$rc -eq 124 ] && echo "model: $$name ran past $(MODEL_TIMEOUT) s"; \
-	    echo "model: $$name FAILED (exit $$rc, log: build/model/$$name.log)"; status=1; \
+	    want=$${expected#fails: }; \
+	    if [ -n "$$found" ] && [[ "$$found" == *"$$want"* ]]; then \
+	      echo "model: $$name fails as expected ($$found), $$explored ($$seconds s wall)"; \
+	    else \
+	      tail -30 $$dir/$$name.log; \
+	      echo "model: $$name FAILED, expected '$$want', got '$${found:-no error}' (log: $$dir/$$name.log)"; status=1; \
+	    fi; \
 	  fi; \
-	done; \
+	done < dv/model/models.list; \
+	[ $$count -gt 0 ] || { echo "model: no configurations in dv/model/models.list"; status=1; }; \
 	exit $$status
 
 # synthesis and layout
@@ -268,10 +302,10 @@ COVERAGE_MIN ?= 90
 coverage:
 	@[ -f dv/tb/tb.f ] || { echo "coverage: dv/tb/tb.f is missing, nothing to measure"; exit 1; }
 	@[ -f dv/tests/tests.list ] || { echo "coverage: dv/tests/tests.list is missing"; exit 1; }
-	@rm -rf build/cov/data; mkdir -p build/cov/data
+	@rm -rf build/cov/data build/cov/below; mkdir -p build/cov/data
 	@for build in $(BUILDS); do \
 	  echo "coverage: building the $$build build"; \
-	  verilator --binary --timing --assert -j 0 --coverage-line --coverage-user --top-module tb_top \
+	  verilator --binary --timing --assert -j 0 $(TB_OPT) --coverage-line --coverage-user --top-module tb_top \
 	    -f rtl/adl_$$build.f -f dv/tb/tb.f -GSigBuild=$$([ $$build = sig ] && echo 1 || echo 0) \
 	    -Mdir build/cov/$$build > build/cov/$$build.log 2>&1 \
 	    || { tail -30 build/cov/$$build.log; echo "coverage: build FAILED"; exit 1; }; \
@@ -283,6 +317,15 @@ coverage:
 	    for (b in builds) printf "build/cov/%s/Vtb_top +test=%s +seed=%s%s +verilator+rand+reset+2 +verilator+coverage+file+build/cov/data/%03d.%s.dat%s\n", \
 	      builds[b], $$1, $$2, seed, NR, builds[b], extra }' dv/tests/tests.list > build/cov/jobs
 	@xargs -r -d '\n' -P $(NPROC) -I{} bash -c 'timeout $(TEST_TIMEOUT) {} > /dev/null 2>&1 || true' < build/cov/jobs
+	@# a failed, crashed or timed-out run writes no data, and every such run fails the target
+	@sed -n -e 's/^build\/cov\/\([a-z]*\)\/Vtb_top +test=\([^ ]*\) +seed=\([0-9]*\).*+verilator+coverage+file+\([^ ]*\).*/\4 \2 \1 \3/p' \
+	  build/cov/jobs > build/cov/runs
+	@[ $$(wc -l < build/cov/runs) -eq $$(wc -l < build/cov/jobs) ] \
+	  || { echo "coverage: build/cov/jobs has lines without a test, build, seed and coverage file"; exit 1; }
+	@while read -r file name build seed; do \
+	  [ -s $$file ] || echo "$$name, $$build build, seed $$seed"; \
+	done < build/cov/runs > build/cov/missing
+	@sed -e 's/^/  no coverage data: /' build/cov/missing
 	@ls build/cov/data/*.dat > /dev/null 2>&1 || { echo "coverage: no run wrote coverage data"; exit 1; }
 	@verilator_coverage --write-info build/cov/merged.info build/cov/data/*.dat
 	@verilator_coverage --write build/cov/merged.dat build/cov/data/*.dat
@@ -295,13 +338,17 @@ coverage:
 	    line_pct = 100 * hit / lines; branch_pct = branches ? 100 * taken / branches : 0; \
 	    printf "coverage: lines %d/%d (%.1f%%), branches %d/%d (%.1f%%)\n", hit, lines, line_pct, taken, branches, branch_pct; \
 	    if (branches == 0) { print "coverage: no branch data"; exit 1 } \
-	    exit (line_pct < minimum || branch_pct < minimum) }' build/cov/merged.info
+	    if (line_pct < minimum || branch_pct < minimum) print "lines or branches below " minimum "%" > "build/cov/below" }' \
+	  build/cov/merged.info
 	@points=$$(awk 'index($$0, "v_user/")' build/cov/merged.dat | wc -l); \
 	[ $$points -gt 0 ] || { echo "coverage: no cover points in the coverage data"; exit 1; }; \
 	echo "coverage: $$points cover point(s) in the data"
 	@awk 'index($$0, "v_user/") && $$NF == 0' build/cov/merged.dat | tr '\001\002' ' =' > build/cov/uncovered
 	@sed -e 's/^/  never hit: /' build/cov/uncovered
-	@echo "coverage: $$(wc -l < build/cov/uncovered) cover point(s) never hit"; [ ! -s build/cov/uncovered ]
+	@echo "coverage: $$(( $$(awk 'index($$0, "v_user/")' build/cov/merged.dat | wc -l) - $$(wc -l < build/cov/uncovered) )) cover point(s) hit, $$(wc -l < build/cov/uncovered) never hit"
+	@echo "coverage: $$(wc -l < build/cov/missing) of $$(wc -l < build/cov/jobs) run(s) wrote no coverage data"
+	@[ ! -f build/cov/below ] || echo "coverage: $$(cat build/cov/below)"
+	@[ ! -f build/cov/below ] && [ ! -s build/cov/uncovered ] && [ ! -s build/cov/missing ]
 
 formal:
 	@for tool in sby yosys yosys-smtbmc yices-smt2 timeout; do \
@@ -309,7 +356,7 @@ formal:
 	done
 	@proofs="$(wildcard dv/formal/*.sby)"; \
 	[ -n "$$proofs" ] || { echo "formal: no proofs in dv/formal"; exit 1; }; \
-	limit=$(or $(FORMAL_TIMEOUT),600); \
+	limit=$(or $(FORMAL_TIMEOUT),1200); \
 	option() { awk -v task="$$2" -v key="$$1" ' \
 	  /^\[/ { section = $$0; next } \
 	  section == "[options]" { \

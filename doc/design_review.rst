@@ -5,7 +5,9 @@ Design review
 The plan of the block was reviewed before design work by reviewers who had
 only the requirements and the plan. Each fault below was shown with a
 concrete case worked through the plan, and the plan was fixed before any RTL
-was written. A test marked "planned" does not exist yet.
+was written. The last column names the tests in ``dv/tests/tests.list`` and
+the unit testbenches (``tb_<unit>``) whose checks cover the case. It says
+"no test yet" where none does, and it gives no results.
 
 .. list-table:: Review of the plan
    :header-rows: 1
@@ -26,7 +28,9 @@ was written. A test marked "planned" does not exist yet.
      - The line stays M until the WB_ACK of its clean copy, and only then
        is the store drained and W set. Snoop data comes from the line when
        the tag hits. At most one unacknowledged write-back entry per line.
-     - ``tx_clean_copy_snoop`` (planned)
+     - ``tx_dr1`` (one WR_CLEAN per line, W hit answered I without data,
+       the clean copy in the L2), ``tx_snoop_clean_wb`` (snoop answered from
+       the line while its WR_CLEAN waits)
    * - DR2
      - A snoop sees W in S1 in the cycle the commit condition is met. Its
        conflict arrives in the first commit cycle and is ignored, so one W
@@ -35,7 +39,10 @@ was written. A test marked "planned" does not exist yet.
      - Snoops and commit are ordered at S1. Commit starts only with no
        conflict in S1 or S2 and no abort pending, and from then on S1 sees
        R and W as clear.
-     - ``tx_commit_snoop_race`` (planned)
+     - ``tx_snoop_commit_cycle`` (snoops from five cycles before to eight
+       after the commit, none in S1 in a commit cycle may abort),
+       ``tx_dr2`` (all lines commit or none), ``tb_snoop`` commit-mask
+       cases
    * - DR3
      - A transactional drain to an E line is in D1 at the abort edge. Only D2
        was cancelled, so the drain writes afterwards and leaves the aborted
@@ -43,14 +50,16 @@ was written. A test marked "planned" does not exist yet.
      - data corruption
      - An abort cancels all drains in D0 to D2 and all pending clean-copy
        requests.
-     - ``tx_abort_drain`` (planned)
+     - ``tx_dr3`` (aborts 0 to 11 cycles after the last store, no line left
+       M), ``tb_pipe`` abort with a drain in D0, D1 and D2
    * - DR4
      - An interrupt, or a capacity eviction for an older miss, aborts in the
        second commit cycle after a snoop has already taken a committed line.
      - data corruption
      - From the first commit cycle on, all abort sources are masked and
        victim choice waits.
-     - ``tx_commit_irq`` (planned)
+     - ``tx_dr4`` (``irq_i`` rising in each commit cycle, a capacity fill
+       swept around the commit)
    * - DR5
      - An asynchronous abort reported by a pulse meets a nested begin in the
        same cycle. The block starts a new transaction, and the core's
@@ -59,7 +68,8 @@ was written. A test marked "planned" does not exist yet.
      - The abort report is a valid/ready channel. The block stays in ABORTED
        until the core accepts it and answers begin and commit with ABORTED
        meanwhile.
-     - ``tx_async_abort_begin`` (planned)
+     - ``tx_dr5``, ``tx_begin_commit_race`` (nested BEGIN, inner and
+       outermost COMMIT against snoop and ``irq_i`` aborts)
    * - DR6
      - The home node returns credits right after its reset while the block
        is still in its synchronizer cycles. The credits are lost and the
@@ -82,7 +92,7 @@ was written. A test marked "planned" does not exist yet.
      - data corruption
      - The MSHR records the S way and the fill overwrites it. Ways reserved
        by an MSHR are never victims.
-     - ``store_upgrade_shared``, ``make formal`` proof tag (one copy per set)
+     - ``store_upgrade_shared``, ``tx_dr8``, ``make formal`` proof tag (one copy per set)
    * - DR9
      - An in-place update stream puts a load, a read and a write on one
        single-port macro in one cycle. A drain can starve behind a spin loop,
@@ -94,8 +104,9 @@ was written. A test marked "planned" does not exist yet.
        Throughput is measured on the in-place and copy streams, and the
        random stream is reported.
      - ``inplace_stream``, ``copy_stream``, ``random_hit_stream``,
-       ``tb_pipe`` urgent-drain cases; ``drain_starvation``,
-       ``warmup_spread`` (planned)
+       ``drain_starvation``, ``warmup_spread``, ``load_vs_pressure_drain``,
+       ``tb_pipe`` drain urgency and load pressure cases, ``tb_data``
+       load under pressure
    * - DR10
      - Two enables per unmerged partial store and four per fill give 1.48
        data enables per access on a 60/40 mix with 2% misses. Counting tag
@@ -105,7 +116,7 @@ was written. A test marked "planned" does not exist yet.
        reports tag enables beside it. The mix and the estimate are in
        Verification plan, section Random transactional mix, and the estimate
        is 1.288.
-     - ``random_mix`` (planned)
+     - ``tx_power_mix``
    * - DR11
      - A unit-stride load stream needs eight load-wait entries per line, so a
        16-entry pool keeps only two lines in flight and seven busy MSHRs
@@ -167,8 +178,9 @@ rule is now part of `Interface <interface.rst>`__ or `Microarchitecture
        M. The protocol model showed that the rule first proposed (leave a
        written line M) still loses the store (Interface, section Write-backs
        and WB_ACK).
-     - specified, not built yet
-     - ``tx_late_wb_ack`` (planned)
+     - built
+     - ``tx_late_wbclean_ack`` (plain store behind the late WB_ACK leaves by
+       WR_BACK with its data, an S line stays S)
    * - 2
      - A transactional load in C0 meets an invalidating snoop in S1. The
        snoop does not see it, the load hits in C1 as the line is invalidated
@@ -177,8 +189,9 @@ rule is now part of `Interface <interface.rst>`__ or `Microarchitecture
      - In C1 a line that S2 or a victim invalidation is taking counts as
        invalid, so the load misses and fetches the line again. The rule
        applies to every load (Microarchitecture, section Load pipeline).
-     - fixed for plain loads, transactional part not built yet
-     - ``tb_pipe`` snoop-kill case; ``tx_load_snoop_c0`` (planned)
+     - built
+     - ``tb_pipe`` snoop-kill case, ``tx_load_vs_inval`` (load from four
+       cycles before to four after the snoop, including C0 against S1)
    * - 3
      - In adl-sig a read-set line leaves the cache by WR_BACK or silently,
        and a later SNP_SHARED is answered invalid. The directory drops the
@@ -187,8 +200,9 @@ rule is now part of `Interface <interface.rst>`__ or `Microarchitecture
      - Dirty read-set victims use WR_CLEAN, and an SNP_SHARED that hits the
        signature is answered S (Interface, section Read sets beyond the
        cache).
-     - specified, not built yet
-     - ``sig_evicted_read_set`` (planned)
+     - built
+     - ``tx_sig_dirty_r_victim``, ``tx_sig_clean_r_victim``,
+       ``tx_sig_conflict``
    * - 4
      - A load loses its way to a drain while a younger store merges into the
        entry it reads. On replay the load returns the younger data, and a
@@ -198,7 +212,7 @@ rule is now part of `Interface <interface.rst>`__ or `Microarchitecture
        entry of its row written after that is not drained until the load has
        read (Microarchitecture, section Load pipeline).
      - fixed
-     - ``tb_pipe`` replay cases; ``load_replay_younger_store`` (planned)
+     - ``tb_pipe`` replay case, ``load_replay_younger_store``
    * - 5
      - A fill error drops a transactional store, the buffer is then empty
        and the transaction commits without it.
@@ -206,8 +220,8 @@ rule is now part of `Interface <interface.rst>`__ or `Microarchitecture
      - The transaction aborts with ``CauseCapacity``, the cause on which
        software falls back instead of retrying. ``FILL_ERROR`` still records
        the error (Interface, section Aborts).
-     - specified, not built yet
-     - ``tx_fill_error_store`` (planned)
+     - built
+     - ``tx_fill_error_store``, ``tb_miss`` capacity check on fill errors
    * - 6
      - An errored fill is not acknowledged, so the home node blocks the line
        and a retry of the load hangs, together with any commit waiting on
@@ -217,4 +231,5 @@ rule is now part of `Interface <interface.rst>`__ or `Microarchitecture
        the block as holding no copy, and the block invalidates an S copy it
        was upgrading (Interface, section Fills and errors).
      - fixed
-     - ``fill_error_waiters``, ``tb_miss`` fill-error cases
+     - ``fill_error_waiters``, ``protocol_errored_upgrade``, ``tb_miss``
+       fill-error checks

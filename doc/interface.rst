@@ -24,64 +24,85 @@ the chapter is written for them. The build is selected by ``Cfg``. The macro
 
 .. list-table:: Configuration (``adl_cfg_t``)
    :header-rows: 1
-   :widths: 22 12 12 54
+   :widths: 20 10 10 18 42
 
    * - Field
      - adl-base
      - adl-sig
+     - Legal values
      - Meaning
    * - ``PaWidth``
+     - 44
      - 44
      - 44
      - Physical address bits. Tags are 32 bits.
    * - ``Sets``, ``Ways``, ``LineBytes``
      - 64, 8, 64
      - 64, 8, 64
+     - 64, 8, 64
      - Index is PA[11:6], line offset PA[5:0].
    * - ``MshrEntries``
      - 8
      - 8
+     - 4 to 15
      - Outstanding line requests (RD_SHARED, RD_UNIQUE).
    * - ``LoadWaitEntries``
      - 32
      - 32
+     - 2 to 64
      - Missed loads waiting for fills, shared by all MSHRs.
    * - ``OverlayEntries``
      - 4
      - 4
+     - 2 to ``LoadWaitEntries``
      - Missed loads that carry store-buffer bytes.
    * - ``StoreBufferEntries``
      - 8
      - 8
+     - 6 to 16
      - Store-buffer entries of 16 bytes.
    * - ``WriteBackEntries``
      - 4
      - 4
+     - 2 to 16
      - Outstanding WR_BACK and WR_CLEAN requests.
    * - ``FillBufferEntries``
      - 2
      - 2
+     - 1 to ``MshrEntries``
      - Fill (DAT in) credits.
    * - ``SnoopQueueEntries``
      - 4
      - 4
+     - 2 to 4
      - Snoop (SNP) credits.
    * - ``MaxNesting``
      - 7
      - 7
+     - 1 to 7
      - Deepest transaction nesting.
    * - ``SigEnable``
      - 0
      - 1
+     - 0, 1
      - Read-set signature present.
    * - ``SigBits``, ``SigHashes``
+     - 2048, 4
      - 2048, 4
      - 2048, 4
      - Signature size and hash count (used when ``SigEnable`` is 1).
    * - ``LoadIdWidth``
      - 6
      - 6
+     - 6
      - Load id bits.
+
+``adl_l1`` stops elaboration with an error that names the limit when a field
+is outside its legal values. The geometry, the address width, the load id
+width and the signature size are fixed by ``adl_pkg`` and the generated hash
+matrices. ``MshrEntries`` is limited by the 4-bit ``BUILD.MSHRS`` field, and
+``SnoopQueueEntries`` by the SNP_RSP bound of 8 cycles, which counts at most
+three older snoops. Only the two builds in this table are simulated.
 
 Clock and reset
 ===============
@@ -98,6 +119,11 @@ node must be reset together with the block, because after a reset the block
 holds no line that the directory may still list as owned. A reset of the home
 node alone (``hn_link_ready_i`` falling while ``rst_ni`` is high) is not
 supported.
+
+What the L2 holds after such a reset is outside this specification. Because
+the block writes nothing back, a line whose newer data was in the block, in a
+write-back entry or in a snoop data beat that the home node had not taken
+has whatever value the home node keeps for it afterwards.
 
 Reset timing is counted from edge 0, the first rising edge of ``clk_i`` at
 which ``rst_ni`` is sampled high.
@@ -344,7 +370,7 @@ Byte enable bit *i* selects byte *i* of the doubleword, which is
    * - ``CauseCapacity``
      - 2
      - A read- or write-set line had to be evicted, or a fill error dropped
-       a transactional store.
+       a transactional store or a read-set S copy.
    * - ``CauseExplicit``
      - 3
      - ``CtrlAbort``.
@@ -398,8 +424,14 @@ Stores
 
 Stores are posted and have no response. An accepted store is held in the
 store buffer until it is written into its line in state M. From then on, it
-is visible to other agents through the home node. A store is visible
-only to this core's loads before that.
+is visible to other agents through the home node, or, for a transactional
+store, from the commit of its transaction. A store is visible only to this
+core's loads before that.
+
+An accepted plain store becomes visible without any later request of the
+core, whatever loads the core presents in the meantime, as long as the home
+node answers its requests. No bound on that time is specified. A core that needs
+the store visible at a known point uses ``CtrlFence``.
 
 Control operations
 ------------------
@@ -409,23 +441,21 @@ have been accepted, and presents no later load or store until the operation is
 answered. The block does not check this rule. A control response comes at
 least one cycle after its operation is accepted.
 
-.. list-table:: Control operations in this release
+.. list-table:: Control operations
    :header-rows: 1
    :widths: 18 82
 
    * - Operation
      - Response
    * - ``CtrlFence``
-     - ``StatusOk``, depth 0, ``CauseNone``, code 0, once all stores accepted
-       before the fence are visible or have been dropped by a fill error. Loads
-       accepted before the fence may still be unanswered.
+     - ``StatusOk``, the current depth (0 outside a transaction),
+       ``CauseNone``, code 0, once every store accepted before the fence has
+       been written into its line or dropped. Loads accepted before the fence
+       may still be unanswered.
    * - ``CtrlBegin``, ``CtrlCommit``, ``CtrlAbort``
-     - ``StatusError``, depth 0, ``CauseNone``, code 0. The operation has no
-       other effect and is not a fence.
-
-``abort_valid_o`` stays low in this release and ``irq_i`` has no effect,
-because no transaction can start. The rules that apply once transactions are
-built are given in `Transactional interface`_.
+     - As given in `Transactional interface`_. Outside a transaction
+       ``CtrlCommit`` and ``CtrlAbort`` answer ``StatusError``, depth 0,
+       ``CauseNone``, code 0, and have no other effect.
 
 Memory ordering
 ---------------
@@ -626,9 +656,10 @@ write-back id is 0 to 3.
    * - REQ
      - WR_CLEAN
      - ``ReqWrClean`` (3)
-     - ``id`` = write-back id, ``addr``. Write back a clean copy and keep
-       the line. Sent only by transactional stores, so never in this
-       release.
+     - ``id`` = write-back id, ``addr``. Write back a clean copy. Sent for
+       the first transactional store to an M line, which keeps the line, and
+       in adl-sig for a dirty read-set victim, which does not (see `Read
+       sets beyond the cache (adl-sig)`_).
    * - DAT in
      - fill
      - ``fill_i``
@@ -700,6 +731,11 @@ testbench model implements:
   always returned.
 * Snoops are limited by the snoop credits. Snoop responses and snoop data are
   always taken.
+* Every REQ is taken out of the credited REQ buffer as it arrives, and its
+  credit returned, without waiting for its line. Reads of busy lines queue
+  inside the home node. Otherwise reads parked behind busy lines can hold all
+  REQ credits while a fill waits for a WR_BACK that needs one (`Protocol model
+  <protocol_model.rst>`__, counterexample case 3).
 
 Snoops
 ------
@@ -753,8 +789,9 @@ Write-backs and WB_ACK
 
 A dirty line leaves the cache through a write-back entry. Clean lines are
 evicted silently. At most one unacknowledged write-back entry exists per
-line, and a new read request for a line waits until the WB_ACK of that line's
-write-back entry.
+line. A read request for a line waits until the WB_ACK of that line's
+write-back entry, also when the entry is created in the cycle in which the
+read misses.
 
 A WB_ACK frees its entry. A WB_ACK of a WR_CLEAN also changes the line from M
 to E if the line is still M. A store to a line whose WR_CLEAN is not yet
@@ -778,10 +815,11 @@ stores to issue their own RD_UNIQUE.
 A fill with ``error`` set installs nothing. The loads waiting on it are
 answered with ``error``. The stores waiting on it are dropped and counted in
 ``STORE_DROPS``. The fill sets ``FILL_ERROR`` and is counted in
-``FILL_ERRORS``. A shared copy that the request was upgrading is invalidated.
-COMP_ACK is sent. A later access to the line starts a new request. Until the
-core stores to a dropped byte again, a load of it can return either the dropped
-value or the value held by the home node.
+``FILL_ERRORS``. A shared copy that the request was upgrading is invalidated,
+and the transaction aborts when that copy was in its read set (see
+`Aborts`_). COMP_ACK is sent. A later access to the line starts a new
+request. Until the core stores to a dropped byte again, a load of it can
+return either the dropped value or the value held by the home node.
 
 Requests that meet
 ==================
@@ -848,8 +886,21 @@ testbench must accept both.
    * - ``CtrlFence`` and outstanding loads
      - Order free. The fence does not wait for loads.
    * - Control operation and load or store traffic
-     - The core presents none in between. A ``CtrlBegin``, ``CtrlCommit``
-       or ``CtrlAbort`` in this release changes no state.
+     - The core presents none in between, so every load and store is on one
+       side of a ``CtrlBegin`` or ``CtrlCommit``.
+   * - Snoop and the outermost ``CtrlCommit``
+     - Ordered by the cycle of acceptance against the first commit cycle
+       (see `Commit and snoops`_).
+   * - Asynchronous abort and a ``CtrlBegin``, ``CtrlCommit`` or
+       ``CtrlAbort`` of the transaction
+     - The operation is answered ``StatusAborted`` with the abort's cause,
+       and the abort report is raised.
+   * - ``irq_i`` or a capacity eviction and the commit cycles
+     - The commit wins and no abort is raised.
+   * - Fill for a transactional load and an abort before it
+     - The line is installed outside every read set.
+   * - Read-set eviction and the clearing of the signature (adl-sig)
+     - The line is not inserted, because its transaction has ended.
    * - SNP_RSP and COMP_ACK due in the same cycle
      - SNP_RSP first.
    * - Snoop data and write-back data due in the same cycle
@@ -865,9 +916,10 @@ testbench must accept both.
 Transactional interface
 =======================
 
-This section states the rules that the core can rely on once transactions are
-built. This release implements none of them. ``CtrlBegin``, ``CtrlCommit`` and
-``CtrlAbort`` answer ``StatusError``, as given in `Control operations`_.
+The core runs a transaction between ``CtrlBegin`` and the outermost
+``CtrlCommit``. The lines its loads read form the read set and the lines its
+stores write form the write set. Both are kept per line in the cache, and in
+the adl-sig build the read set can also spill into a signature.
 
 States
 ------
@@ -896,15 +948,16 @@ report on ``abort_o`` (all other causes).
      - Depth plus one, ``StatusOk``.
    * - ``CtrlBegin``
      - ACTIVE, depth 7
-     - Aborts with ``CauseNesting``, ``StatusAborted`` with depth 0. The
-       state returns to IDLE.
+     - Aborts with ``CauseNesting``, ``StatusAborted`` with depth 0 and
+       code 0. The state returns to IDLE.
    * - ``CtrlCommit``
      - ACTIVE, depth 2 to 7
      - Depth minus one, ``StatusOk``.
    * - ``CtrlCommit``
      - ACTIVE, depth 1
      - Waits until no transactional store or load is in flight, commits in
-       2 cycles, ``StatusOk`` with depth 0 in the cycle after.
+       two cycles (the commit cycles), and answers ``StatusOk`` with depth 0
+       in the cycle after the second.
    * - ``CtrlAbort``
      - ACTIVE
      - Aborts with ``CauseExplicit``. ``StatusAborted``, depth 0, the request
@@ -914,11 +967,16 @@ report on ``abort_o`` (all other causes).
      - ``StatusError``, no effect.
    * - ``CtrlBegin``, ``CtrlCommit``, ``CtrlAbort``
      - ABORTED
-     - ``StatusAborted`` with the pending cause, no effect.
+     - ``StatusAborted`` with the pending cause and depth 0, no effect.
    * - ``CtrlFence``
      - any
      - As outside transactions. A transactional store counts as done once
        it is written into its line.
+
+An asynchronous abort that is raised while a ``CtrlBegin``, ``CtrlCommit``
+or ``CtrlAbort`` waits or is being accepted answers that operation with
+``StatusAborted`` and the abort's cause, and the abort report is raised as
+well.
 
 Atomicity and isolation
 -----------------------
@@ -926,18 +984,33 @@ Atomicity and isolation
 * No data written by a transaction leaves the cache before its commit. The
   home node holds the value from before the transaction for each line the
   transaction wrote.
-* At commit, all the transaction's stores become visible at one clock edge.
-  No snoop observes part of a commit.
+* At commit, all the transaction's stores become visible together. Every
+  snoop is ordered wholly before or wholly after the commit (see `Commit and
+  snoops`_), so no snoop observes part of a commit.
 * At an abort, all lines the transaction wrote become invalid, the stores
   vanish, and the read and write sets are cleared, all at one clock edge.
 * A transactional load either takes its value before an invalidating snoop of
   its line, and then that snoop aborts the transaction, or takes the value
-  after the snoop and joins the read set with it. In particular, a load in its
-  first pipeline stage while a snoop is about to invalidate its line misses
-  and fetches the line again.
+  after the snoop and joins the read set with it. In particular, a load
+  accepted while a snoop is about to invalidate its line misses and fetches
+  the line again.
+* A fill that arrives after the abort of the transaction whose load asked for
+  it does not add its line to any read set.
 * The first transactional store to a dirty line sends WR_CLEAN of the line
   and waits for its WB_ACK before it is written. The line stays M until then.
 * Neither commit nor abort touches the SRAM macros.
+
+Commit and snoops
+-----------------
+
+The first commit cycle is the cycle two cycles before the ``StatusOk``
+response. A snoop accepted in the cycle before the first commit cycle or
+later is ordered after the commit and gets the plain outcome of `Snoops`_,
+with the committed data. A snoop accepted earlier is ordered before the
+commit. If it conflicts, the transaction aborts and ``CtrlCommit`` answers
+``StatusAborted``. From the first commit cycle on no abort is raised: a
+conflict found then is resolved in favour of the commit, ``irq_i`` is
+ignored, and no capacity abort is raised.
 
 Aborts
 ------
@@ -946,38 +1019,53 @@ A snoop conflicts when SNP_INVAL hits a line of the read set, any snoop hits
 a line of the write set, or, in the adl-sig build, SNP_INVAL hits the
 signature. The local transaction always loses. The cause is
 ``CauseConflict`` when ``req_tx`` is set and ``CauseNontxConflict`` when it
-is clear. ``abort_valid_o`` rises at most 4 cycles after the conflicting
-snoop is accepted, and its SNP_RSP is sent at most 8 cycles after.
+is clear. The abort takes effect at the same clock edge at which the snoop
+changes the state of its line. ``abort_valid_o`` rises at most 4 cycles after
+the conflicting snoop is accepted, and its SNP_RSP is sent at most 8 cycles
+after.
 
-A capacity abort is raised when a fill can only be placed by evicting a line
-of the write set, or, in the adl-base build, of the read set. It is also
-raised when a fill error drops a transactional store. Capacity is the closest
-existing cause. The transaction cannot complete as issued, and capacity is
-the cause on which software stops retrying and takes its fallback path,
-which is the right reaction to a failing line. ``FILL_ERROR`` tells the two
-apart. A transactional load answered with ``error`` does not abort the
-transaction by itself, because the core sees the error.
+A capacity abort (``CauseCapacity``) is raised in three cases:
 
-``irq_i`` high in ACTIVE aborts with ``CauseInterrupt``. From the first commit
-cycle on, no abort is raised. A conflict found then is resolved in favour of
-the commit, ``irq_i`` is ignored and victim choice waits.
+* a fill can only be placed by evicting a line of the write set, or, in the
+  adl-base build, of the read set,
+* a fill with ``error`` set drops a transactional store,
+* a fill with ``error`` set for an upgrade invalidates an S copy that is in
+  the read set.
+
+Capacity is the closest existing cause for the two fill errors. The
+transaction cannot complete as issued, and capacity is the cause on which
+software stops retrying and takes its fallback path, which is the right
+reaction to a failing line. ``FILL_ERROR`` tells the cases apart. A
+transactional load answered with ``error`` does not abort the transaction
+by itself, because the core sees the error.
+
+``irq_i`` is sampled into a flop. A transaction that is in ACTIVE in the
+cycle after ``irq_i`` was high aborts with ``CauseInterrupt``.
 
 After an asynchronous abort the state is ABORTED until the core accepts the
 abort report. By accepting it the core states that it presents no further
 request of the aborted transaction. In ABORTED, stores are dropped, loads are
 answered without joining a read set, and ``CtrlBegin``, ``CtrlCommit`` and
-``CtrlAbort`` answer ``StatusAborted`` with no other effect. The transaction
-still ends with the abort report. Explicit and nesting aborts return to
-IDLE at once. The cause and the code are recorded in ``LAST_ABORT``, the
-snooped line of a conflict in ``LAST_ABORT_LINE`` and ``LAST_ABORT_LINE_HI``,
-and the abort in its ``ABORTS`` counter.
+``CtrlAbort`` answer ``StatusAborted`` with no other effect. A store accepted
+in the cycle of the abort is dropped too. The transaction still ends with
+the abort report. Explicit and nesting aborts return to IDLE at once. The
+cause and the code are recorded in ``LAST_ABORT``, the snooped line of a
+conflict in ``LAST_ABORT_LINE`` and ``LAST_ABORT_LINE_HI``, and the abort in
+its ``ABORTS`` counter.
+
+An abort drops every clean copy whose WR_CLEAN has not been sent, except
+one whose WR_CLEAN leaves in the cycle after the abort or whose data a snoop
+is still reading. Those complete like a WR_CLEAN already sent (see
+`Write-backs and WB_ACK`_). A read of the line that waited for a dropped copy
+is sent without waiting for a WB_ACK.
 
 Snoop outcomes with transactions
 --------------------------------
 
-These rows replace the rows of `Snoops`_ for lines in a read or write set.
-From the first commit cycle on, the read and write sets and the signature are
-seen as clear, and the plain rows apply.
+These rows replace the rows of `Snoops`_ for lines in a read or write set
+and for signature hits. For a snoop ordered after the commit (see `Commit and
+snoops`_) the read and write sets and the signature are seen as clear, and
+the plain rows apply.
 
 .. list-table:: Snoop outcomes on read and write sets
    :header-rows: 1
@@ -1008,6 +1096,11 @@ seen as clear, and the plain rows apply.
      - as outside transactions
      - as outside transactions
      - no
+   * - present outside both sets, signature hit (adl-sig)
+     - SNP_INVAL
+     - I
+     - as outside transactions
+     - yes
    * - absent, signature hit (adl-sig)
      - SNP_INVAL
      - I
@@ -1022,6 +1115,12 @@ seen as clear, and the plain rows apply.
 A W line is answered invalid without data because the home node, or a
 write-back entry, holds its value from before the transaction.
 
+A transactional load that has looked up its line but not yet set R counts as
+a read of the line, and a transactional store on its way into its line counts
+as a write. A snoop that meets such a store on an M line outside the write
+set, whose clean copy has not been acknowledged, is answered invalid with the
+line's data, and the transaction aborts.
+
 Read sets beyond the cache (adl-sig)
 ------------------------------------
 
@@ -1031,7 +1130,9 @@ WR_BACK, so that the directory keeps this block as owner and a later write by
 another core still snoops it. An SNP_SHARED that hits the signature is
 answered S, so that the directory keeps this block as a sharer for the same
 reason. A signature false positive therefore only causes extra snoops or a
-needless abort.
+needless abort. The signature is cleared at the end of the second commit
+cycle and at the abort edge. A line evicted in the cycle of that clear
+belongs to the transaction that ends and is not inserted.
 
 Registers
 =========
@@ -1042,7 +1143,9 @@ APB3 access
 The register port is APB3 on ``clk_i`` with a 12-bit address. Registers are 32
 bits at word offsets from 0x000. ``pready_o`` is high in each access phase
 from edge 2 after reset, so there are no wait states. ``prdata_o`` and
-``pslverr_o`` are valid in the access phase. ``pslverr_o`` is set for an
+``pslverr_o`` are valid in the access phase. They are driven from flops: the
+address is decoded in the setup phase and registered for the access phase,
+so neither depends on an input in the same cycle. ``pslverr_o`` is set for an
 address that is not in the map, an address whose two low bits are not zero,
 and a write to a read-only register. An access with an error has no effect,
 and a read with an error returns 0. Reads have no side effects. Writes to
@@ -1092,74 +1195,67 @@ reserved bits are ignored, and reserved bits read 0.
 Register map
 ------------
 
-This is the map that the C register header and ``adl_regs`` follow. Each
-counter is 32 bits, saturates at 0xFFFF_FFFF, is cleared by reset and by
-``CONTROL.CLEAR_COUNTERS``, and is read-only. The last column states what this
-release provides. Registers marked "reads 0" are decoded and stay at their
-reset value until transactions are built.
+The C header ``sw/adl_regs.h`` gives the same map as offsets, masks,
+shifts, access types and reset values. Each counter is 32 bits, saturates at
+0xFFFF_FFFF, is cleared by reset and by ``CONTROL.CLEAR_COUNTERS``, and is
+read-only.
 
 .. list-table:: Register map
    :header-rows: 1
-   :widths: 8 20 8 12 40 12
+   :widths: 10 20 8 12 50
 
    * - Offset
      - Name
      - Access
      - Reset
      - Content
-     - This release
    * - 0x000
      - ``ID``
      - RO
      - 0x4144_4C01
      - [31:8] 0x41444C ("ADL"), [7:0] version 1.
-     - yes
    * - 0x004
      - ``BUILD``
      - RO
      - per build
      - [0] ``SIG_ENABLE`` (1 in adl-sig), [7:4] ``WAYS_LOG2``, [11:8]
        ``SETS_LOG2``, [15:12] ``LINE_LOG2``, [19:16] ``MSHRS``, [23:20]
-       ``MAX_NESTING``, taken from ``Cfg``.
-     - yes
+       ``MAX_NESTING``, taken from ``Cfg``. adl-base reads 0x0078_6630 and
+       adl-sig 0x0078_6631.
    * - 0x008
      - ``STATUS``
      - RO
      - 0
-     - [0] ``TX_ACTIVE``, [6:4] ``DEPTH``.
-     - reads 0
+     - [0] ``TX_ACTIVE``, 1 in ACTIVE and 0 in IDLE, COMMIT and ABORTED.
+       [6:4] ``DEPTH``, the transaction depth.
    * - 0x00C
      - ``CONTROL``
      - RW
      - 0
      - [0] ``CLEAR_COUNTERS``. Writing 1 clears all counters. Reads 0.
-     - yes
    * - 0x010
      - ``FILL_ERROR``
      - RW1C
      - 0
      - [0] ``FLAG``, set by every fill with ``error``. Sticky, cleared by
-       writing 1.
-     - yes
+       writing 1. A new error in the cycle of the write keeps it set.
    * - 0x014
      - ``LAST_ABORT``
      - RO
      - 0
-     - [2:0] ``CAUSE``, [15:8] ``CODE`` of the last abort.
-     - reads 0
+     - [2:0] ``CAUSE``, [15:8] ``CODE`` of the last abort. ``CODE`` is the
+       request code of an explicit abort and 0 otherwise.
    * - 0x018
      - ``LAST_ABORT_LINE``
      - RO
      - 0
-     - Line address bits [31:0] (PA[37:6]) of the snoop that caused the last
-       abort when its cause was a conflict, else 0.
-     - reads 0
+     - Line address bits [31:0] (PA[37:6]) of the snoop that caused the
+       last abort when its cause was a conflict, else 0.
    * - 0x01C
      - ``LAST_ABORT_LINE_HI``
      - RO
      - 0
      - [5:0] line address bits [37:32] (PA[43:38]).
-     - reads 0
    * - 0x020 + 4 × (cause − 1)
      - ``ABORTS_<cause>``
      - RO
@@ -1167,56 +1263,47 @@ reset value until transactions are built.
      - Aborts per cause, at 0x020 (``CONFLICT``), 0x024 (``CAPACITY``),
        0x028 (``EXPLICIT``), 0x02C (``NESTING``), 0x030
        (``NONTX_CONFLICT``) and 0x034 (``INTERRUPT``).
-     - reads 0
    * - 0x038
      - ``COMMITS``
      - RO
      - 0
-     - Outermost commits.
-     - reads 0
+     - Outermost commits, counted in the second commit cycle.
    * - 0x03C
      - ``LOADS``
      - RO
      - 0
      - Loads accepted.
-     - yes
    * - 0x040
      - ``STORES``
      - RO
      - 0
      - Stores accepted.
-     - yes
    * - 0x044
      - ``DATA_ENABLES``
      - RO
      - 0
-     - Data-macro enables, summed over the eight ways each cycle. A
-       read-modify-write counts two.
-     - yes
+     - Data-macro enables, summed over the eight ways each cycle. A read-
+       modify-write counts two.
    * - 0x048
      - ``TAG_ENABLES``
      - RO
      - 0
      - Tag-macro enables, summed over the two copies each cycle.
-     - yes
    * - 0x04C
      - ``GATED_CYCLES``
      - RO
      - 0
      - Cycles in which the read/write-set clock is enabled.
-     - yes, stays 0
    * - 0x050
      - ``STORE_DROPS``
      - RO
      - 0
      - Stores dropped by fill errors.
-     - yes
    * - 0x054
      - ``FILL_ERRORS``
      - RO
      - 0
      - Fills received with ``error`` set.
-     - yes
    * - 0x058
      - ``MSHR_BUSY``
      - RO
@@ -1225,12 +1312,10 @@ reset value until transactions are built.
        allocation, before its REQ, until it is freed after its COMP_ACK, so
        each cycle adds at least the number of reads between REQ and
        COMP_ACK. Divided by ``CYCLES`` it gives the average occupancy.
-     - yes
    * - 0x05C
      - ``CYCLES``
      - RO
      - 0
      - Clock cycles since reset or the last counter clear.
-     - yes
 
 Offsets from 0x060 to 0xFFC are not mapped.

@@ -90,11 +90,13 @@ Each data macro serves one access per cycle, in this order:
 3. load read, or an urgent drain,
 4. drain.
 
-A drain is urgent when it has lost its way two cycles in a row, or when six or
-more store-buffer entries are occupied. An urgent drain goes ahead of the load,
-which replays C1 in the next cycle. A load that has replayed twice in a row
-goes ahead of a drain that is urgent only because of occupancy, to avoid
-starving loads under a steady store stream.
+A drain is urgent when its D1 read or its D2 write has lost its way two cycles
+in a row (``dr_data_urgent``). Both drain requests then go ahead of the load,
+which replays C1 in the next cycle. While six or more store-buffer entries are
+occupied (``dr_data_pressure``), the drain also goes ahead of the load, but
+only until the load has replayed twice in a row (``ld_data_urgent``). From then
+on the load goes first, so a steady store stream cannot hold a load in C1 (see
+`Replay bound`_).
 
 Tag copy 0 serves a fill tag write first and loads second. A load refused copy
 0 stays in C0 for that cycle. Tag copy 1 serves the snoop lookup first, then
@@ -130,8 +132,10 @@ Load pipeline
        or a victim invalidation is invalidating in this cycle counts as
        invalid. The store buffer is searched. The hit way alone is enabled
        for the row, unless the row buffer holds it or the store buffer
-       supplies all enabled bytes. A transactional hit sets R. The set's
-       pseudo-LRU bits are updated. A miss is handed to ``adl_miss``.
+       supplies all enabled bytes. A transactional hit sets R at the end of
+       the C1 cycle in which it reads its row, not in a cycle in which it
+       loses its way. The set's pseudo-LRU bits are updated. A miss is
+       handed to ``adl_miss``.
    * - C2
      - The doubleword is selected from the row, the store-buffer bytes are
        merged over it, and the result is registered.
@@ -150,10 +154,34 @@ buffer supplied any of its bytes. The overlay is the same kept search result,
 so stores accepted later are not seen. A load is admitted into C0 only while
 both pools can take the loads in C0 and C1 and the new one, so a miss in C1
 never waits. A missed load does not need a free MSHR. It stays in the
-load-wait pool until one is allocated.
+load-wait pool until one is allocated, and its line waits in a queue of four
+lines without an MSHR. The load pipe also holds C0 while that queue is full,
+whether or not the next load would join a line already waiting, because the
+hold is decided before the tag compare. With eight MSHRs, the pool therefore
+fills only when the missed loads fall on at most twelve lines.
 
 A load answered from a fill takes the response slot ahead of the pipeline,
 which holds for that cycle. Loads behind it are answered a cycle later.
+
+A load accepted in ACTIVE is transactional. Its hit sets R through
+``ld_touch_tx`` unless the block is in ABORTED, and its miss carries the mark
+to ``adl_miss``. The abort edge clears the mark of every load in C0 to C2, and
+a load accepted in ABORTED is plain.
+
+Replay bound
+------------
+
+A load that hits in its first C1 cycle and keeps its line has
+``ld_rsp_valid_o`` high at most five cycles after that first C1 cycle,
+provided that no snoop data read and no fill or victim access takes its way
+while it is in C1. Without contention the response comes two cycles after the
+first C1 cycle. The five cycles are a cycle in which a fill response takes the
+response slot, which can happen only in the load's first C1 cycle, two cycles
+lost to drains, the cycle of the read, and C2. A drain stage becomes urgent
+only after losing two cycles, and the D1 read is asked only while D2 is free,
+so in the cycle in which the load becomes urgent no drain stage is urgent and
+the load wins its way. ``tb_pipe`` checks the bound on every load that meets
+the condition.
 
 Stores and the store buffer
 ===========================
@@ -162,13 +190,16 @@ A store is written into the store buffer at the end of the cycle in which it
 is accepted. It merges into the entry of the same 16-byte row that has not yet
 been picked for draining, or takes a free entry. At most one such entry exists
 per row, and entries of one row drain in age order. ``st_req_ready_o`` is low
-when no entry is free.
+when no entry is free. A store accepted in ACTIVE is transactional. A store
+accepted in ABORTED or in the abort cycle is dropped, and the abort edge frees
+every entry.
 
 An entry holds the row address, 16 bytes of data, a 16-bit byte mask, a
-transactional flag, its age and its wait state. It is not drained while it
-can still usefully merge. It becomes eligible when its mask is full, when it
-is eight cycles old, when four or more entries are occupied, or when a
-``CtrlFence``, ``CtrlBegin`` or ``CtrlCommit`` waits for the buffer.
+transactional flag, its age, a rest count and its wait state. It is not
+drained while it can still usefully merge. It becomes eligible when its mask
+is full, when it is eight cycles old, when four or more entries are occupied,
+or when a ``CtrlFence``, ``CtrlBegin`` or ``CtrlCommit`` waits for the buffer.
+An entry is not picked while it rests (see `Drain pipeline`_).
 
 Forwarding merges, in age order, the bytes of all entries of the load's row,
 including entries being drained. An entry leaves the buffer only after its row
@@ -188,25 +219,42 @@ Drain pipeline
      - The oldest eligible entry that is not waiting on an MSHR is picked,
        and tag copy 1 is read.
    * - D1
-     - Tags are compared with the MESI flops. On an E or M hit the row is
-       read unless the mask is full or the row buffer holds it. A miss, or
-       an S hit, is handed to ``adl_miss`` as RD_UNIQUE, with the way of the
-       S copy, and the entry waits for that MSHR.
+     - Tags are compared with the MESI and W flops. On an E or M hit the row
+       is read unless the mask is full or the row buffer holds it. A
+       transactional store needs E, or M with W set, and asks for a clean
+       copy on M with W clear. A miss, or an S hit, is handed to
+       ``adl_miss`` as RD_UNIQUE, with the way of the S copy and the
+       transactional flag, and the entry waits for that MSHR.
    * - D2
-     - The state flops are checked again. The merged row is written, the
-       line becomes M and, for a transactional store, W is set. The entry is
-       freed.
+     - The state flops are checked again, with the same rule for a
+       transactional store. The merged row is written, the line becomes M
+       and, for a transactional store, W is set. The entry is freed.
 
 A drain is cancelled and retried from D0 when its line is no longer E or M in
 the same way at D2, and when the snoop in S2 downgrades or invalidates its
 line in the D2 cycle. A drain in D2 while the snoop of its line is in S1
 completes, and the snoop then reads its data. Two drains to the same way
-alternate between the read of one and the write of the other.
+alternate between the read of one and the write of the other. The abort edge
+cancels every drain in D0 to D2, and no drain request is raised in the abort
+cycle.
 
-A transactional store to an M line with W clear first has ``adl_miss`` make a
-clean copy (four row reads into a write-back entry and WR_CLEAN). The line
-stays M until the WB_ACK, and only then is the store drained and W set. This
-path is planned with transactions.
+A transactional store never writes an M line whose W is clear, because the
+home node must keep the line's value from before the transaction. Such a
+drain raises ``dr_clean_valid`` in D1, and ``adl_miss`` makes a clean copy
+(four row reads into a write-back entry and WR_CLEAN) when it takes the
+request. The drain is cancelled whether the request is taken or not. The line
+stays M until the WB_ACK of the copy turns it E, and the next pass of the
+entry writes the row and sets W. While ``adl_miss`` raises ``dr_clean_busy``
+for the D1 line, every drain to the line, plain or transactional, is
+cancelled. This keeps the copy complete, and it keeps a plain store that
+follows an abort from writing the line while a WR_CLEAN that was already sent
+can still turn it E.
+
+An entry cancelled by either rule rests for seven cycles before it can be
+picked again, so it passes D1 at most once in ten cycles and leaves the drain
+pipeline to the other entries meanwhile. Resting delays an entry but never
+keeps it from draining, so a ``CtrlFence`` or ``CtrlCommit`` still empties the
+buffer once the WB_ACK has arrived.
 
 Snoop pipeline
 ==============
@@ -223,10 +271,14 @@ Snoop pipeline
    * - S1
      - Tags are compared with MESI, R and W. The address is matched against
        the write-back entries, the MSHRs, transactional loads in C1 and C2
-       and drains in D1 and D2. The signature is probed (adl-sig).
+       and drains in D1 and D2. The signature is probed (adl-sig). The
+       outcome (final state, data source and conflict) is decided here and
+       registered.
    * - S2
-     - The outcome is registered. The line is downgraded or invalidated at
-       the end of the cycle, and a conflict is passed to ``adl_txc``.
+     - The registered outcome is applied without reading the flops again.
+       The line is downgraded or invalidated at the end of the cycle, and a
+       conflict is passed to ``adl_txc``, whose abort takes effect at the
+       same edge.
    * - S3
      - SNP_RSP is sent when an RSP out credit is available, otherwise S3
        holds. The abort report leaves ``adl_txc``.
@@ -241,7 +293,40 @@ entry being read by a snoop is not freed by its WB_ACK until the read is done.
 A snoop credit is returned when a queue entry is released, which is after
 its SNP_RSP has been sent. This bounds the snoops in flight to four. With an
 RSP out credit available, a snoop waits at most three cycles in the queue, so
-its SNP_RSP leaves within six cycles of acceptance.
+its SNP_RSP leaves within six cycles of acceptance. The credit is sent from a
+flop in the cycle after it is decided, as are SNP_RSP and COMP_ACK, so no
+input port of the block reaches ``snp_credit_o``, ``rsp_valid_o`` or
+``rsp_o`` through logic. The first credit therefore leaves one cycle after
+link up, and ``tag_starved`` holds credits back from the cycle after it rises.
+
+Conflicts
+---------
+
+The conflict check is made in S1 on the state flops and on the accesses that
+change them at the end of that cycle. A transactional load of the snooped line
+in C1 or C2 counts as R, also while it replays in C1 and whether it hits or
+misses, and a transactional drain of the line in D1 or D2 counts as W when the
+line hits. A conflict is SNP_INVAL on R, any snoop on W,
+or, in adl-sig, SNP_INVAL on a signature hit. It is registered into S2 and
+reaches ``adl_txc`` two cycles after the snoop is accepted, so
+``abort_valid_o`` can rise three cycles after acceptance. The cause is
+``CauseConflict`` when the snoop's ``req_tx`` is set and
+``CauseNontxConflict`` otherwise, and the line goes to ``LAST_ABORT_LINE``.
+
+A snoop that finds W is answered I without data, because the home node or a
+write-back entry holds the line's value from before the transaction. The
+exception is an M line with W clear that only a transactional drain in D1
+matches. That drain is asking for a clean copy, so the line still holds the
+only copy of its committed data, and the data goes with the I response.
+
+In both commit cycles S1 sees R, W and the signature as clear
+(``tx_commit`` and ``tx_gang_clear``), so a snoop in those cycles is ordered
+after the commit and gets the plain outcome. ``conflict_pending`` is high
+while S2 holds a conflict, or S1 holds one found on the state flops or the
+signature. It leaves out the commit mask and the matches with loads and
+drains in the pipe, so it depends on no signal of the same cycle that
+``tx_commit`` drives. A transactional access in a pipe holds the commit back
+by itself.
 
 An MSHR match needs no action. The home node sends no snoop of a line between
 its fill and the COMP_ACK, and an assertion checks that no snoop matches an
@@ -253,8 +338,11 @@ Misses and write-backs
 Each new load or drain miss is compared with the MSHRs and with the
 write-back buffer. A match with an MSHR joins it. A match with a write-back
 entry makes the new MSHR hold its request until that entry's WB_ACK, because
-the home node would otherwise answer from a stale L2. REQ messages are sent
-oldest first, one per cycle, when a REQ credit is available.
+the home node would otherwise answer from a stale L2. The match includes the
+entry that a victim or a clean copy takes in the cycle of the miss, because a
+load can miss on a line in the cycle in which it leaves. REQ messages are sent
+one per cycle when a REQ credit is available, write-backs first and the MSHRs
+in turn.
 
 A drain miss that joins an RD_SHARED MSHR waits for that fill and is retried.
 It writes if the grant was E and sends its own RD_UNIQUE if it was S. When all
@@ -269,10 +357,33 @@ stream needs eight entries per line and keeps four lines in flight.
 
 The write-back buffer has four entries. Each holds the line address and data,
 the kind (WR_BACK or WR_CLEAN) and the progress of its REQ, data beat and
-WB_ACK. A drain to a line with an unacknowledged WR_CLEAN entry waits for its
-WB_ACK. On that WB_ACK the line goes from M to E if it is still M. An entry is
-freed by its WB_ACK.
-Write-back data goes out after snoop data on DAT out.
+WB_ACK. A dirty victim takes the lowest free entry. A clean copy takes the
+highest free entry, and only when no unacknowledged entry of its line exists
+and its way is not a chosen victim still to be evicted. It leaves the last
+free entry to a dirty victim that is waiting for one. The four rows of a copy
+are read through the data port of the fill engine in cycles the victim engine
+leaves free. While a line has an entry without its WB_ACK, every drain to the
+line is turned away (``dr_clean_busy``), so the line is not written while the
+home node may still take the copy. On the WB_ACK of a clean copy the line goes
+from M to E if it is still M. An entry is freed by its WB_ACK. An abort drops
+a clean copy whose REQ has not yet entered the REQ output register, unless a
+snoop is reading it, and releases the MSHRs that waited for it in the same
+edge, as a WB_ACK does. A WR_CLEAN
+already sent completes.
+
+REQ and DAT out leave from output registers. A message takes its credit when
+it enters its register and is on the port in the next cycle, so no port
+depends on the 512-bit write-back select or on an input of the same cycle.
+Snoop data enters the DAT register ahead of write-back data. The fill and
+WB_ACK credit outputs are driven from flops, one cycle after link up.
+
+``adl_miss`` accepts ``MshrEntries`` and ``WriteBackEntries`` from 2 to 16,
+because their ids travel in the 4-bit fabric id, ``FillBufferEntries`` from 1
+to ``MshrEntries``, ``LoadWaitEntries`` from 2 to 64 and ``OverlayEntries``
+from 2 to ``LoadWaitEntries``. Other values stop the elaboration with an
+error, as does a geometry that differs from ``adl_pkg``. ``adl_l1`` narrows
+``MshrEntries`` to 4 to 15, the values that ``BUILD.MSHRS`` holds, so the
+ranges of `Interface <interface.rst>`__ apply to the block.
 
 Fills
 =====
@@ -287,10 +398,15 @@ the granted state. An S upgrade writes into the recorded way and needs no
 victim.
 
 Loads waiting on the MSHR are answered from the fill buffer with their
-overlays. The MSHR stays matchable until the tag write is visible to C1, so a
-load arriving during install either joins the MSHR or hits the new line. The
-store entries waiting on the MSHR are released in the cycle of the tag write
-and drain into the installed line.
+overlays. A transactional load that joins marks the MSHR, or its line in the
+queue of lines waiting for an MSHR, and the tag write sets R only while the
+mark is there. An abort clears every mark at once, so a fill after an abort
+sets no R. The mark is kept by the MSHR rather than by the load-wait entry,
+because a load can be answered from the fill buffer before the tag write. The
+MSHR stays matchable until the tag write is visible to C1, so a load arriving
+during install either joins the MSHR or hits the new line. The store entries
+waiting on the MSHR are released in the cycle of the tag write and drain into
+the installed line.
 
 When the line was granted E, COMP_ACK is held until every store entry bound to
 the MSHR has been written. Without this hold the home node could pass the line
@@ -306,7 +422,7 @@ Victim choice
 
 Ways are excluded when they are reserved by an MSHR (a recorded S way, or a
 way another fill is writing), when snoop data is still to be read from them,
-or when their line has an unacknowledged write-back entry. Among the rest the
+or when their line has an unacknowledged clean copy. Among the rest the
 victim is:
 
 1. an invalid way, searching upward from way (set mod 8) so that lines
@@ -314,9 +430,18 @@ victim is:
 2. otherwise the pseudo-LRU way among ways with R and W clear,
 3. otherwise, in adl-sig, a way with R set and W clear.
 
-If only ways remain that a capacity abort would free, ``adl_txc`` aborts with
-``CauseCapacity`` and the choice is made again. If no way is allowed, the fill
-waits.
+If only ways remain that a capacity abort would free, ``adl_miss`` raises
+``capacity_abort_req``, ``adl_txc`` aborts with ``CauseCapacity`` and the
+choice is made again after the abort edge, when the W lines are invalid. If
+no way is allowed, the fill waits. A chosen way whose line has since taken W,
+R in adl-base, or a clean copy is given up at its eviction and the choice is
+made again.
+
+Victim choice and capacity requests wait while ``victim_hold`` is high (the
+two commit cycles). A way chosen before the hold is still evicted. Its
+eviction cannot wait for the hold in the same cycle, because ``adl_txc``
+raises the hold from the snoop conflicts of that cycle, and those depend on
+the drain write that an eviction cancels.
 
 Fill errors
 -----------
@@ -324,51 +449,83 @@ Fill errors
 A fill with its error bit set installs nothing. The loads waiting on it are
 answered with error. A recorded S way is invalidated, because the home node no
 longer lists this block for the line. The store entries waiting on the MSHR
-are dropped and counted in ``STORE_DROPS``. If a dropped store was
-transactional, the transaction aborts with ``CauseCapacity``. COMP_ACK is sent
-and the fill buffer and the MSHR are freed.
+are dropped and counted in ``STORE_DROPS``, which leaves out stores an abort
+has already removed. If a dropped store was transactional, ``adl_miss`` raises
+``capacity_abort_req`` in the next cycle and the transaction aborts with
+``CauseCapacity``. COMP_ACK is sent and the fill buffer and the MSHR are
+freed.
 
 Transactions
 ============
 
-This section describes the planned design. In this release ``adl_txc``
-answers ``CtrlBegin``, ``CtrlCommit`` and ``CtrlAbort`` with ``StatusError``,
-and R, W and the signature stay clear.
+``adl_txc`` holds IDLE, ACTIVE, COMMIT and ABORTED and the depth. Nested
+operations and operations whose answer is known are answered in the cycle
+after their acceptance. The others are registered and act from the next
+cycle, so a store accepted with them is already in the store buffer.
 
-``adl_txc`` holds IDLE, ACTIVE, COMMIT and ABORTED and the depth. The
-outermost ``CtrlCommit`` waits until the store buffer holds no transactional
-store, no transactional load or store is in a pipeline, and no MSHR has a
-transactional waiter. Snoops and commit are ordered at S1. The first commit
-cycle starts only in a cycle in which neither S1 nor S2 holds a conflict and
-no abort is pending. From that cycle, S1 sees R, W and the signature as
-clear, all abort sources are masked and victim choice waits. At the end of
-the second cycle R, W and the signature clear on one edge. The response is
-valid in the next cycle.
+The outermost ``CtrlCommit`` waits until the store buffer is empty with no
+drain in D0 to D2, no transactional load is in C0 to C2, and no MSHR has a
+transactional waiter or a capacity request. Snoops and commit are ordered at
+S1. ``adl_txc`` evaluates the commit condition in the cycle that becomes the
+first commit cycle (``tx_commit``), from ``conflict_pending``, the abort
+sources of that cycle and the drain state. ``conflict_pending`` reads S1 on
+the state flops and the signature, so a snoop in S1 that conflicts keeps the
+cycle from being a commit cycle, and S2 holds no conflict in it. From the
+first commit cycle S1 sees R, W and the signature as clear, all abort
+sources are masked and victim choice waits. The second commit cycle is the
+COMMIT state (``tx_gang_clear``). At its end R, W and the signature clear on
+one edge, and the response is valid in the next cycle.
 
-An abort takes one edge. All lines with W set becomes invalid, R, W and the
-signature clear, the store buffer is emptied, waiting loads lose their
-transactional mark, and all drains in D0 to D2 and pending clean-copy
-requests are cancelled. A WR_CLEAN already sent cannot be recalled, which is why
-its WB_ACK checks the line state. A fill for a load that lost its mark does
-not set R.
+An abort takes effect at the end of the cycle in which it is raised: the S2
+cycle of a conflicting snoop, which is also the edge at which the snoop
+changes its line, the cycle in which ``CtrlAbort`` or the nesting
+``CtrlBegin`` acts, and the cycle in which ``adl_txc`` sees
+``capacity_abort_req`` or the registered ``irq_i``. At that edge all lines
+with W set become invalid, R, W and the signature clear, the store buffer is
+emptied, waiting loads lose their transactional mark, and all drains in D0
+to D2 and unsent clean-copy requests are cancelled. A cancelled D2 writes
+neither its row nor the state flops. A load in C1 in the abort cycle sets no
+R. A WR_CLEAN already sent cannot be recalled, which is why its WB_ACK checks
+the line state. A fill for a load that lost its mark does not set R.
+
+An errored fill for an upgrade invalidates the recorded S way. If that line
+has R set, the transaction must abort with ``CauseCapacity``, as for a
+dropped transactional store, because the home node no longer lists the block
+and a later write by another core sends no snoop (`Interface
+<interface.rst>`__, section Aborts). ``adl_miss`` raises
+``capacity_abort_req`` for it one cycle after the drop, unless the drop falls
+in an abort cycle or in a commit cycle, where the commit wins.
 
 R is set in C1 for a transactional hit and at install for a transactional
-waiter. The C1 rule that treats a line being invalidated by S2 as invalid
-keeps R from being set on a line whose invalidation the snoop did not see.
+waiter, and an S upgrade keeps the R bit of the copy it overwrites. W is set
+by a transactional drain write in D2. The C1 rule that treats a line being
+invalidated by S2 as invalid keeps R from being set on a line whose
+invalidation the snoop did not see. The gang clear and the gang invalidate
+are applied in ``adl_tag`` on the gated clock, ahead of every other state
+write of the same edge, and enable no tag macro. A W line is always M: it
+never has a clean copy in flight, and a snoop lowers it to S only when S1
+saw the sets clear in the first commit cycle, whose S2 falls on the gang
+clear.
 
 In adl-sig an R-only victim is inserted into the four 512-bit banks of the
 signature, one H3 hash per bank, and a dirty one is written back with
-WR_CLEAN. Each snoop probes the signature in S1. An insert in the cycle in
-which the signature clears is dropped, because it belongs to the transaction
-that is ending.
+WR_CLEAN. An insert sets one bit in each bank, and a probe hits when all four
+of its bits are set. Each snoop probes the signature in S1. The signature runs
+on the gated clock and clears at the end of the second commit cycle and at
+the abort edge. An insert in the cycle in which the signature clears is
+dropped, because it belongs to the transaction that is ending. The hash
+matrices are a constant table in ``adl_sig_h3_pkg``, generated by
+``rtl/gen/adl_sig_h3.py`` from a fixed seed. Run with ``--check``, the
+script compares the committed table with its output.
 
 Power
 =====
 
 A load hit enables one tag macro and one data macro at most, and a snoop miss
 enables no data macro. The R and W flops, their clear logic and the signature
-run on a clock from ``adl_clock_gate``. Its enable is high in ACTIVE and
-COMMIT, in the cycle of an abort, and for one cycle after each. Commit and
+run on a clock from ``adl_clock_gate``. Its enable is high in ACTIVE, COMMIT and
+ABORTED, and in the first IDLE cycle after each, which applies the final
+clear. Commit and
 abort do not access a macro. ``adl_regs`` counts data-macro enables, tag-macro
 enables and enabled cycles of the gated clock.
 

@@ -1,14 +1,72 @@
-Fabric protocol model
-=====================
+Protocol models
+===============
 
-The coherence protocol between the L1, its peer L1 and the home node is checked with a Rumur
-model, ``dv/model/adl_fabric.m``. It holds two L1s, one inclusive home node and two lines,
-which is the smallest system in which requests for one line collide and requests for
-different lines compete for the same credits and buffers. All reachable states of the model
-are explored, so a result holds for any interleaving of the messages at the modelled sizes.
+Three Rumur models check the coherence protocol and the transactional rules of the block.
+The fabric model covers the messages between two L1s and the home node, the transaction
+model adds read and write sets, requester-wins conflicts, commit and abort to the same
+system, and the pipeline model follows one L1 cycle by cycle through its load, drain and
+snoop pipelines and its commit and abort sequencing. All reachable states of a model are
+explored, so a result holds for every interleaving at the modelled sizes.
+
+``make model`` runs the configurations listed in ``dv/model/models.list``. Each line names
+a configuration, the model files that make it up, the constants that it overrides and the
+expected result. Rumur has no include, so the recipe concatenates the files in the order
+given and then sets the constants. The expected result is either a pass or an error
+message. A configuration that must fail keeps the specification as written where a
+counterexample has shown it to be wrong, and its partner with the decision adopted must
+pass. The runs use ``--deadlock-detection stuttering``, the generated C is compiled with
+``-O2 -mcx16``, and a run fails when it reports an error, a deadlock, a liveness violation
+or an unreached cover, when the expected error does not appear, or when it does not finish
+within ``MODEL_TIMEOUT`` (300 seconds). ``MODEL_THREADS`` sets the number of threads and
+``MODEL_BUILD`` the output folder (``build/model``).
+
+The fabric and transaction models share their message types, credit counts, home node and
+ownership invariants. Each is put together from five files of ``dv/model`` in this order:
+its constants, the shared types, its state records, the shared core and its rules. The
+state records stay with each model because their fields differ, and Rumur needs every type
+and variable declared before its first use.
+
+========================================== ================================================
+File                                       Contents
+========================================== ================================================
+``adl_fabric_const.m``, ``adl_tx_const.m`` Constants and the data value type of the model
+``adl_fabric_types.m``                     Scalarsets, MESI, request and snoop codes,
+                                           channel slots and the write-back entry (shared)
+``adl_fabric_state.m``, ``adl_tx_state.m`` Line, port and home node records and the state
+                                           variables
+``adl_fabric_core.m``                      Credit counts, reset, MSHR and write-back entry
+                                           allocation, fill and WB_ACK checks, the home
+                                           node read, snoop response, write-back and grant
+                                           steps, the held-read rule, and the single-owner
+                                           and directory invariants (shared)
+``adl_fabric.m``, ``adl_tx.m``             Start state, rules and the properties of the
+                                           model
+``adl_pipe.m``                             The pipeline model, in one file
+========================================== ================================================
+
+=================== ============ ================================================= ==============================
+Configuration       Model        Cut down or changed                               Expected
+=================== ============ ================================================= ==============================
+fabric              fabric       nothing beyond the sizes of the model             pass
+tx                  transaction  one transaction at a time, no silent evictions,   pass
+                                 no liveness check
+tx-progress         transaction  one line                                          pass
+tx-as-specified     transaction  as ``tx``, and an errored upgrade that drops an   fails (case 4)
+                                 R line does not abort
+pipe                pipeline     no load replay, no SNP_SHARED                     pass
+pipe-as-specified   pipeline     as ``pipe``, and an abort that drops an unsent    fails with a deadlock (case 5)
+                                 clean copy does not release the held read
+=================== ============ ================================================= ==============================
+
+Fabric model
+------------
+
+The fabric model holds two L1s, one inclusive home node and two lines, which is the
+smallest system in which requests for one line collide and requests for different lines
+compete for the same credits and buffers.
 
 What is modelled
-----------------
+~~~~~~~~~~~~~~~~
 
 Each L1 keeps MESI state per line, one MSHR and one write-back entry. Its core side acts
 at any time the state allows. A load to an invalid line issues RD_SHARED. A store to an
@@ -34,13 +92,11 @@ removes the writer from the directory, and WB_ACK is always returned.
 Each fabric channel is a credited buffer. A sender needs a credit for each message, and the
 receiver returns it when it takes the message out. The delay of the credit pulse is not
 modelled, because holding a credit back is the same to the protocol as holding the message
-in the buffer longer. The receiver takes the messages of a channel in any order. No channel
-ever holds two messages for the same L1 and line (the model checks this on each send), so
-this covers all delivery orders, and the protocol depends on no ordering within a channel
-or between channels. A WR_* request and its data beat are sent together and taken together.
-A SNP_RSP and its data beat are sent together, and the home node can take them in either
-order. A fill is installed and its COMP_ACK sent in one step, so a fill waits for an RSP
-credit.
+in the buffer longer. The receiver takes the messages of a channel in any order, and the
+model checks on each send that the slot for its L1 and line is free. A WR_* request and its
+data beat are sent together and taken together. A SNP_RSP and its data beat are sent
+together and can be taken in either order. A fill is installed and its COMP_ACK sent in one
+step, so a fill waits for an RSP credit.
 
 Data is tracked as a freshness bit per copy rather than a value. A store marks every other
 copy of its line as stale, whether it sits in the other L1, a write-back entry, a message in
@@ -48,7 +104,7 @@ flight or the L2. This is exact, whereas a 1-bit value would hide a lost write b
 later write of the same value.
 
 Sizes
------
+~~~~~
 
 ============================== ===== =========================================
 Resource                       Model Design
@@ -72,7 +128,7 @@ an invalid line) are undefined so that they do not multiply the states. The L1s 
 lines are scalarsets, and the run uses symmetry reduction.
 
 Properties
-----------
+~~~~~~~~~~
 
 ============================================ ==================================================
 Property                                     Check
@@ -113,7 +169,7 @@ a late write-back dropped, a write-back taken ahead of the COMP_ACK of the fill 
 granted the line, and a read in flight together with the COMP_ACK of the same L1 and line.
 
 What is left out
-----------------
+~~~~~~~~~~~~~~~~
 
 Transactions are not in this model. R and W bits, requester-wins conflicts and aborts belong
 to a separate model, and here the clean copy is issued for any M line at any time. The
@@ -135,30 +191,288 @@ are reduced to one rule, by which a store to a line with an open read waits for 
 Reset and link bring-up are left out, and the credits start full. The fill error bit is the
 only data error, and the L2 copy stays intact behind it.
 
+Transaction model
+-----------------
+
+The transaction model adds the transactional rules of the interface chapter to the fabric
+protocol: R and W bits per line, BEGIN, transactional loads and stores, COMMIT, aborts and
+requester-wins conflicts. It holds the same two L1s, two lines and home node, and every L1
+can run transactions, so two transactions can conflict with each other as well as with
+plain accesses. Commit and abort are single steps here, because the cycles between them
+belong to the pipeline model.
+
+What is modelled
+~~~~~~~~~~~~~~~~
+
+An idle L1 loads, stores and evicts clean lines as in the fabric model. BEGIN makes it
+active, and from then on every load and store is transactional. A transactional load hit
+sets R. A transactional load miss issues RD_SHARED, or joins an open read of its line, and
+sets R when the fill is installed. A transactional store is written at once into an E line
+(M with W set). Otherwise it waits in the store buffer, where it issues RD_UNIQUE for an I
+or S line, and for an M line with W clear it first sends WR_CLEAN. The line stays M until
+the WB_ACK turns it E, and only then is the store written and W set. A store waiting on an
+E grant is written before COMP_ACK. Plain stores wait for a WR_CLEAN as in the fabric
+model (decision 7). A line with R or W set is never evicted.
+
+COMMIT waits until no transactional store waits and no read has a transactional load
+waiting. It then makes every W line the committed value in one step and clears R and W.
+An abort can happen at any time, which stands for the explicit, capacity, interrupt and
+nesting causes. It invalidates every W line, clears R and W, drops the waiting stores and
+removes the transactional mark of waiting loads. A sent WR_CLEAN is not recalled.
+
+Snoops follow the table of the interface chapter for read and write sets. A W line is
+answered I without data whichever the snoop, an R line hit by SNP_INVAL is answered I with
+data when it is M, and both abort the local transaction. SNP_SHARED on an R-only line is
+answered as outside transactions. A fill with its error bit set that drops a waiting
+transactional store aborts the transaction (capacity).
+
+Data is tracked as in the fabric model, with a third value for a store of the open
+transaction. A committed or plain store makes every other copy of the line stale. A ghost
+mark per line records what the open transaction read, and it turns to overwritten when a
+new value of the line becomes visible elsewhere before the commit.
+
+Properties
+~~~~~~~~~~
+
+============================================ ==================================================
+Property                                     Check
+============================================ ==================================================
+Serializable commits                         At COMMIT, no line that the transaction read has
+                                             been overwritten since it was read, and every line
+                                             it wrote still has W set.
+Pre-transaction value in L2                  The L2 copy of every W line holds the last
+                                             committed value, checked in every state and for
+                                             every written line at the abort.
+Aborted stores vanish                        A speculative value is never in L2, a write-back
+                                             entry, a fill or a snoop data beat, and W lines
+                                             are invalid after the abort.
+Loads return the last write                  Every valid line without W holds the last
+                                             committed write, a W line holds its own
+                                             transaction's store, and transactional loads and
+                                             fills return the last committed write.
+Clean copy before speculation                A transactional store is written only into an E
+                                             line or a line already W, and a W line is M with no
+                                             write-back entry.
+Single owner, directory, messages            As in the fabric model.
+Deadlock and progress                        Rumur deadlock check, and the liveness property of
+                                             the fabric model.
+============================================ ==================================================
+
+The covers that must be reached are a commit of reads and writes and a commit of two
+written lines (with two lines), a clean copy acknowledged for a waiting store, after its
+transaction ended and after an invalidation, a plain store waiting for the clean copy of
+an ended transaction, a snoop to an M line with a clean copy outstanding, SNP_SHARED and
+SNP_INVAL on a W line, SNP_INVAL on a dirty R line, SNP_SHARED on an R line, an upgrade of
+a read-set line, a transactional load joining RD_UNIQUE, an errored fill dropping a
+transactional store, an errored upgrade dropping a read-set line, a late clean copy dropped
+by the home node and a read held behind a write-back.
+
+What is left out
+~~~~~~~~~~~~~~~~
+
+The home node, the directory, the credits and the channels are those of the fabric model,
+with one REQ credit per L1 and three simplifications that the fabric model covers on its
+own: the snoop data beat travels with its SNP_RSP, the home node takes COMP_ACK together
+with the install of the fill, and dirty lines are not evicted (no WR_BACK). Fill errors are
+given only to RD_UNIQUE, where they drop stores and S copies.
+
+Nesting depth, the ABORTED state and the abort report are left out, because they change
+no line state. An abort goes straight back to idle. The adl-sig build (signature, WR_CLEAN
+of read-set victims, S answers to signature hits) is not modelled. Capacity aborts are
+covered by the abort that can happen at any time, and victims by the silent eviction of
+lines with R and W clear.
+
+Three constants cut the model down for ``make model``. ``SilentEviction`` allows clean
+lines to be evicted, ``ConcurrentTransactions`` lets both L1s run transactions at once, and
+``CheckProgress`` turns the liveness property on. With two lines and all three on, the
+run had not finished after 3.94 million states and more than half an hour (Results). The
+``tx`` configuration therefore runs two lines with one transaction at a time, no silent
+evictions and no liveness property, and ``tx-progress`` runs everything on a single line,
+liveness included. ``tx-as-specified`` is ``tx`` with ``ErrorDropAborts`` off, which is the
+specification before decision 9.
+
+Pipeline model
+--------------
+
+The pipeline model (``dv/model/adl_pipe.m``) follows one L1 cycle by cycle: the state
+flops (MESI, R and W) of two lines, the load pipeline, the store buffer and drain
+pipeline, the snoop pipeline, the clean-copy path of ``adl_miss``, fills, and the commit
+and abort sequencing of ``adl_txc``. One rule is one clock cycle. It takes the core
+request and the arriving snoop of that cycle as parameters and computes every stage from
+the state before the edge, so two events in one cycle meet exactly as the stage tables of
+the microarchitecture chapter say. The home node and the peers are rules between the
+edges: a fill arrives, a WR_CLEAN is sent, a WB_ACK arrives, or a peer writes a line that
+the directory no longer lists for this L1.
+
+What is modelled
+~~~~~~~~~~~~~~~~
+
+================ ==========================================================================
+Stage            Model
+================ ==========================================================================
+C0               Accepted load. Held when a fill writes the tags in this cycle, or when C1
+                 replays.
+C1               Compare with the MESI flops. A line that S2 invalidates in this cycle
+                 counts as invalid. A hit that loses its data way replays C1 (a cycle
+                 parameter). A transactional hit sets R at the end of the cycle in which it
+                 reads its data. A miss allocates or joins the read of its line, held behind
+                 a write-back entry of the line, including one taken by D1 in the same cycle.
+D0               Oldest eligible store-buffer entry. Held when the snoop lookup or a fill tag
+                 write takes tag copy 1.
+D1               Compare. A line with a write-back entry or an unsent clean copy cancels the
+                 drain. A transactional drain to an M line with W clear asks for a clean copy
+                 and is cancelled. An E or M hit goes to D2. A miss or S hit issues or joins
+                 RD_UNIQUE, and the entry waits for its fill, unless the read has its fill
+                 already and turns the drain away.
+D2               Checks the flops again and writes: the line becomes M, and W is set for a
+                 transactional store. Cancelled when the line is no longer E or M or S2
+                 changes it in this cycle. A write that loses its data way waits in D2 (a
+                 cycle parameter) and is checked again.
+S0               Arriving snoop, reads tag copy 1 ahead of every other client.
+S1               Compare with MESI, R and W, matched against a transactional load in C1
+                 and a drain whose write is granted in this cycle. From the first commit
+                 cycle R and W are seen as clear. The outcome is registered.
+S2               The line is lowered to S or I at the end of the cycle (I clears R and W),
+                 and a conflict raises the abort.
+S3               SNP_RSP, and the data read from the line or the write-back entry that S1
+                 chose.
+Commit           The outermost COMMIT waits until no transactional store, load or read is
+                 in flight. The first commit cycle starts only after a cycle without a
+                 conflict in S1 or S2 and without an abort. Two cycles, and R and W clear
+                 on the edge that ends the second.
+Abort            One edge: W lines invalid, R and W clear, the store buffer empty, D0 to D2
+                 cancelled with the row write of D2, unsent clean copies dropped, loads lose
+                 their transactional mark. Raised by CtrlAbort and by a conflict in S2.
+================ ==========================================================================
+
+The store buffer has one entry, so one drain is in flight at a time. A fill is installed in
+one cycle without a snoop lookup, and its COMP_ACK waits for the stores bound to an E
+grant. A clean copy is copied from the line in the D1 cycle that asks for it, is sent at
+some later time, and its WB_ACK turns the line from M to E if it is still M. The WB_ACK
+waits while a snoop that chose the entry as its data source is still in S2 or S3. The
+home node sends at most one snoop per line at a time, SNP_INVAL only to a listed holder,
+SNP_SHARED only to the owner, and none between a fill and its COMP_ACK.
+
+Properties
+~~~~~~~~~~
+
+============================================ ==================================================
+Property                                     Check
+============================================ ==================================================
+Ownership                                    The home node lists every E or M line as owned.
+                                             A drain that writes a line a snoop is taking shows
+                                             as a lost or old value in the data checks.
+Data                                         Snoop data carries the last committed write, a
+                                             snoop answered without data finds the last write
+                                             in L2, every valid line holds the last committed
+                                             write or its own transaction's store, and a clean
+                                             copy and its WB_ACK carry the line's value.
+Order                                        Snoops are ordered against the commit at S1: a
+                                             snoop that answered for a W line without data
+                                             means the transaction never commits (DR2), and a
+                                             snoop that took a W line as committed means it
+                                             never aborts. Stores of one line are written in
+                                             age order (which one entry makes trivial).
+No drain after the abort edge                A transactional drain writes only while its
+                                             transaction is active (DR3), and R and W exist
+                                             only in a transaction.
+Serializable commits                         No line read by the transaction is taken by an
+                                             SNP_INVAL that S1 decided before the commit, or
+                                             written by a peer, before the commit ends.
+Deadlock                                     Rumur deadlock check.
+============================================ ==================================================
+
+Progress is left to the deadlock check, because Rumur's liveness pass takes far longer
+than the exploration of this model. A request that can never complete ends in a deadlock
+state once the core waits on ``CtrlBegin`` or ``CtrlCommit``: BEGIN waits for the store
+buffer, COMMIT for every transactional load and store, and a later transactional load of
+a stuck read joins it. Case 5 was found this way.
+
+The covers that must be reached include a drain in D2 with a snoop of its line in S1, a
+drain in D2 cancelled by S2, a transactional load killed in C1, a replaying load met by a
+snoop in S1, conflicts found by the load and drain matches of S1, a snoop that sees a W
+line as committed, a commit held by a conflict in S1, a commit that starts with a snoop in
+S1, commits of reads and writes and of two written lines, an abort with a transactional
+drain in D1, and an abort that drops a clean copy with a read held behind it.
+
+What is left out
+~~~~~~~~~~~~~~~~
+
+To keep the run under five minutes the model is cut down as follows.
+
+* One store-buffer entry, so store merging, two drains in flight and the age order of two
+  entries are not exercised, although the model is written for more entries.
+* No C2 and C3 stages. R is set at the end of C1, so the match of S1 against a load in C2
+  finds nothing that the R bit does not show, and it is not modelled.
+* No plain loads and no ABORTED state. Loads are issued only in a transaction, and an abort
+  by a conflict returns to idle at once.
+* Data-macro arbitration is reduced to the two refusals above, without the urgency rules.
+  The snoop credit throttling of DR12 and the RSP out credits are left out, so S3 never
+  holds.
+* Fill errors, victims, WR_BACK and the adl-sig build are left out. The fill tag read
+  before the tag write is merged into the write.
+* The rows of a clean copy are read in the cycle that asks for it, and the rows of snoop
+  data at S2, because no write can reach the line in between.
+* Nesting is not modelled.
+
+Two constants cut the model down further for ``make model``: ``LoadReplay`` allows a load
+in C1 to lose its data way, and ``SharedSnoops`` lets the home node send SNP_SHARED. The
+``pipe`` configuration runs with both off, so only SNP_INVAL arrives and only the drain
+write can be refused. The configuration with both on was run by hand (Results).
+``pipe-as-specified`` is ``pipe`` with ``AbortReleasesHeldRead`` off, which is the
+specification before decision 10.
+
 Results
 -------
 
-``make model`` compiles and runs every model in ``dv/model``. It fails when a model reports
-an error, a deadlock, a liveness violation or an unreached cover, and when a run does not
-finish within 300 seconds.
+``make model MODEL_THREADS=2`` gave the results below. Times are the wall-clock seconds of
+the model run alone, without translation and compilation, on a machine shared with other
+jobs (load average between about 5 and 9 on eight cores).
 
-================================= =========== ============= ======== ==========
-Configuration                     States      Rules fired   Time (s) Result
-================================= =========== ============= ======== ==========
-``make model`` (sizes above)      1,364,176   7,040,573     51       no error
-Two MSHRs per L1                  5,452,322   31,337,387    320      no error
-Two MSHRs, two write-back entries 7,963,712   48,304,284    384      no error
-================================= =========== ============= ======== ==========
+================== =========== ============= ======== ==========================================
+Configuration      States      Rules fired   Time (s) Result
+================== =========== ============= ======== ==========================================
+fabric             1,364,176   7,040,573     104      no error
+tx                 589,886     3,647,847     35       no error
+tx-progress        10,596      65,716        1        no error
+tx-as-specified    110,034     543,296       6        fails as expected (case 4)
+pipe               293,339     2,870,477     29       no error
+pipe-as-specified  52,436      302,411       2        fails as expected (case 5, deadlock)
+================== =========== ============= ======== ==========================================
 
-Times are on eight threads. The last two rows were run by hand from copies of the model
-with ``MissEntries`` set to 2, and for the last row also ``WriteBackEntries`` and
-``AckDepth`` set to 2. They are not part of ``make model`` because they exceed five minutes.
+A configuration that fails stops at its first error, so its state count depends on the
+order in which the threads reach the error.
 
-To confirm that each check can fail, single faults were seeded into copies of the model
-and each copy was run. Every one was caught.
+The larger configurations below were run by hand, outside ``make model``.
+
+========================================= =========== ============= ======== ======= ============================
+Larger configuration (by hand)            States      Rules fired   Time (s) Threads Result
+========================================= =========== ============= ======== ======= ============================
+Fabric, two MSHRs per L1                  5,452,322   31,337,387    320      8       no error
+Fabric, two MSHRs, two write-back entries 7,963,712   48,304,284    384      8       no error
+Transaction model, two lines, all on      3,940,000   7,851,820     1943     4       no error in the explored
+                                                                                     part, stopped unfinished
+Pipeline model, all behaviour on          1,067,219   13,215,513    1091     4       no error
+========================================= =========== ============= ======== ======= ============================
+
+The two fabric rows set ``MissEntries`` to 2, and the second also ``WriteBackEntries``
+and ``AckDepth``. The transaction model with two lines and ``SilentEviction``,
+``ConcurrentTransactions`` and ``CheckProgress`` on (its defaults) was stopped after 3.94
+million states with about 59,000 states still queued, so it is not a complete result. The
+pipeline model with its defaults (``LoadReplay`` and ``SharedSnoops`` on) was explored to
+the end, and every cover was reached.
+
+Seeded faults
+-------------
+
+To confirm that each check can fail, single faults were seeded into copies of the models
+and each copy was run. The fabric faults were run on the fabric model and the transaction
+faults on the ``tx`` configuration. The pipeline faults were run on the ``pipe``
+configuration, and the first four also on the pipeline model with its defaults, where
+each was caught as well.
 
 ======================================================= ==================================
-Seeded fault                                            Caught by
+Seeded fault (fabric model)                             Caught by
 ======================================================= ==================================
 Read not held behind a write-back (DR7 removed)         L2 holds the last write
 Store allowed during a clean copy                       clean copy assertion
@@ -178,19 +492,54 @@ WR_CLEAN never acknowledged                             deadlock and unreached c
 Snoop waits for the fill of an open read to its line    deadlock
 ======================================================= ==================================
 
-Rules the model fixed
----------------------
+========================================================= ================================
+Seeded fault (transaction model)                          Caught by
+========================================================= ================================
+A W line hit by a snoop is answered with data             snoop data assertion
+SNP_INVAL on an R line does not abort                     serializable commits
+A plain store does not wait for the WB_ACK of a clean     clean copy assertion at the
+copy                                                      WB_ACK
+A transactional store is written into an M line without   L2 holds the last committed
+a clean copy                                              write
+An abort leaves W lines valid                             every copy holds the last
+                                                          committed write
+========================================================= ================================
 
-The following rules were open before the model, and each is needed for it to pass. The
-interface specification should state them.
+========================================================= ================================
+Seeded fault (pipeline model)                             Caught by
+========================================================= ================================
+Commit starts with a conflict in S1 (DR2)                 snoop saw part of the commit
+An abort cancels only D2, not D0 and D1 (DR3)             drain after the abort edge
+C1 does not treat a line that S2 invalidates as invalid   serializable commits
+(second review, case 2)
+D2 is not cancelled by S2 on its line                     snoop answered without data
+                                                          while L2 is old
+S1 does not match the drain granted in D2                 snoop answered without data
+                                                          while L2 is old
+S1 does not match a transactional load in C1              serializable commits
+A transactional drain to an M line with W clear writes    L2 holds the pre-transaction
+without a clean copy                                      value
+Commit starts with a conflict in S2                       not caught: redundant
+========================================================= ================================
 
-#. Messages in one channel and in different channels can arrive in any order. No channel
-   carries two messages for the same L1 and line at once.
+The last fault is not caught because the term is redundant in the timing of the model. A
+conflict in S2 raises the abort in the same cycle, so "no abort pending" already keeps the
+commit from starting. The term matters only if the abort is registered a cycle after S2.
+
+Decisions for the specification
+-------------------------------
+
+The protocol was open on the following points before the models, and each decision is
+needed for them to pass. Decisions 1 to 8 come from the fabric model, 9 from the
+transaction model and 10 from the pipeline model.
+
+#. Messages in one channel and in different channels can arrive in any order, and the
+   protocol depends on no ordering. No channel carries two messages for the same L1 and
+   line at once.
 #. An L1 can send a new read for a line before the home node has received the COMP_ACK for
    its previous fill of that line (for example after an errored fill, or after a silent
    eviction of the line just filled). The home node holds the read until that COMP_ACK ends
-   the open transaction. The first version of the model flagged this read as an error, and
-   the model was wrong.
+   the open transaction.
 #. The home node updates the directory when it sends the fill, not when the COMP_ACK
    arrives. A WR_BACK or WR_CLEAN from the requester can overtake its COMP_ACK, and it is
    dropped as a late write-back if the requester is not yet listed as owner.
@@ -201,9 +550,30 @@ interface specification should state them.
    once both have arrived, and the data is always written to L2.
 #. The WB_ACK of a WR_CLEAN makes the line E only if it is still M. A line downgraded or
    invalidated by a snoop meanwhile keeps its S or I state.
-#. A store to a line with an unacknowledged WR_CLEAN waits for its WB_ACK (case 1 below).
-   Leaving a written line M at the WB_ACK is not enough on its own.
-#. An errored fill for an upgrade from S invalidates the S copy (case 2 below).
+#. A store, plain or transactional, to a line with an unacknowledged WR_CLEAN waits for
+   its WB_ACK (case 1).
+#. An errored fill for an upgrade from S invalidates the S copy (case 2). The waiting store
+   is dropped and counted as for any errored fill.
+#. An errored fill that invalidates the S copy of an upgrade aborts the transaction with
+   ``CauseCapacity`` when that copy has R set (case 4).
+#. A read held behind a write-back entry is released when an abort drops the entry before
+   its WR_CLEAN is sent, as it is by a WB_ACK (case 5).
+
+The pipeline model also takes the following timing where the microarchitecture chapter is
+silent, and its results hold for this timing.
+
+* An abort takes effect at the end of the cycle in which it is raised: the S2 cycle of a
+  conflicting snoop, which is also the edge at which the snoop changes its line, or the
+  cycle in which ``CtrlAbort`` is accepted.
+* A D2 that is cancelled writes neither its row nor the state flops, in the abort cycle
+  as well.
+* The commit condition is evaluated in the cycle before the first commit cycle, with the
+  S1 conflict computed from the real R and W bits.
+* A transactional load in C1 counts as R for SNP_INVAL in S1, also while it replays, and
+  sets R only in the C1 cycle in which it reads its data. A load in C1 at the abort edge
+  sets no R.
+* The outcome of a snoop is decided in S1, and S2 applies it without looking at the flops
+  again.
 
 Counterexamples
 ---------------
@@ -225,18 +595,17 @@ Case 1. Store during a clean copy
   data beat first (L2 holds B), then the WR_CLEAN while the L1 is still listed as owner
   (L2 holds A), and then the SNP_RSP. The peer's fill carries A.
 
-  *Recommended rule.* A store to a line with an unacknowledged WR_CLEAN waits for the
-  WB_ACK, as the transactional store already does. The WR_CLEAN data then always equals the
-  line, and the order in which the home node takes the messages does not matter. The model
-  uses this rule. The second form also passes when the home node takes each SNP_RSP before
-  its data beat (2,241,081 states, run by hand), but that moves the burden to the home node.
+  *Decision 7.* With it the WR_CLEAN data always equals the line, and the order in which
+  the home node takes the messages does not matter. The second form also passes when the home
+  node takes each SNP_RSP before its data beat (2,241,081 states, run by hand), but that
+  moves the burden to the home node.
 
   *Directed test.* Line X in M, BEGIN, transactional store to X, home node holds the
   WB_ACK, ABORT, plain store of B to X. In one run the WB_ACK is released and X is then
   evicted by eight conflicting fills into its set before a load of X. In a second run the
   peer issues RD_UNIQUE for X and the home node BFM takes the snoop data beat, then the
-  WR_CLEAN, then the SNP_RSP. The load and the peer's fill must return B. The test needs
-  transactions and waits for that release.
+  WR_CLEAN, then the SNP_RSP. The load and the peer's fill must return B. The first run is
+  part of ``tx_late_wbclean_ack``. The second run has no test yet.
 
 Case 2. Errored fill for an upgrade
   *Stimulus.* The L1 holds line X in E. The peer reads X, and SNP_SHARED leaves the L1 in
@@ -249,13 +618,12 @@ Case 2. Errored fill for an upgrade
   *Observed.* An errored fill installs nothing, so the L1 keeps its S copy. The peer holds
   E while the L1 holds S, and the L1 load hits and returns the old value.
 
-  *Recommended rule.* An errored fill for an MSHR that recorded an S way invalidates that
-  way. The waiting store is dropped and counted as for any errored fill. The interface
-  specification states this rule.
+  *Decision 8.* The interface specification states it.
 
   *Directed test.* The sequence above with a one-time fill error on the RD_UNIQUE. The home
   node BFM, whose directory no longer lists the L1, sends it no snoop for the peer's
-  RD_UNIQUE. The L1 load of X must then miss and return C.
+  RD_UNIQUE. The L1 load of X must then miss and return C. The test is
+  ``protocol_errored_upgrade``.
 
 Case 3. Write-back waiting for a REQ credit (found by reasoning, not by the model)
   *Stimulus.* With capacity in play, a fill can wait for a write-back entry for its dirty
@@ -268,11 +636,61 @@ Case 3. Write-back waiting for a REQ credit (found by reasoning, not by the mode
 
   *Observed.* Neither L1 can send a WR_BACK, so no fill is installed and no COMP_ACK is sent.
 
-  *Recommended rule.* The home node takes every REQ out of its credited buffer without
-  waiting for its line, queueing reads for busy lines internally. A separate credit pool
-  for WR_BACK and WR_CLEAN, as on DAT out, is an equivalent fix.
+  *Rule.* The home node takes every REQ out of its credited buffer without waiting for its
+  line, queueing reads for busy lines internally. A separate credit pool for WR_BACK and
+  WR_CLEAN, as on DAT out, is an equivalent fix. The interface specification states the
+  first form.
 
   *Directed test.* Home node BFM with two REQ credits. Two reads of the L1 are parked
   behind lines held by the peer BFM, which withholds its COMP_ACKs until the L1 sends a
   COMP_ACK for a third line. The fill of that line needs a dirty victim while all four
   write-back entries are full and unsent. The test must end with every request completed.
+  The test is ``protocol_writeback_credits``.
+
+Case 4. Errored upgrade drops a read-set line (transaction model)
+  *Stimulus.* The L1 holds line X in S, because the peer has read it. A transaction stores
+  to X, which issues RD_UNIQUE, and the home node holds the fill. ``CtrlAbort`` drops the
+  store, and the RD_UNIQUE stays open. ``CtrlBegin`` starts a new transaction, whose load
+  of X hits the S copy and sets R. The home node answers the RD_UNIQUE with an errored
+  fill and removes the L1 from the directory. The fill invalidates the S copy and clears
+  its R bit, and no transactional store waits on it, so nothing aborts. The peer issues
+  RD_UNIQUE for X, which sends no snoop to the L1, and stores C. The L1 commits.
+
+  *Expected.* The transaction aborts, because a line of its read set was lost before the
+  commit.
+
+  *Observed.* The commit succeeds with the old value of X in its read set, after the
+  peer's store of C. The committed transactions are not serializable. Configuration
+  ``tx-as-specified`` shows the trace.
+
+  *Decision 9.* Configuration ``tx`` passes with it.
+
+  *Directed test.* The sequence above, with the home node BFM holding the RD_UNIQUE fill
+  until the second transaction has loaded X, then returning it with the error bit, then
+  letting the peer take X with RD_UNIQUE and store C. ``CtrlCommit`` must answer
+  ``StatusAborted`` or an abort report must arrive with ``CauseCapacity``. The test is
+  ``tx_error_upgrade_reread``. ``tx_error_upgrade_r`` covers the variant in which the store
+  still waits on the fill, and ``tb_miss`` the abort alone.
+
+Case 5. Abort drops a clean copy with a read held behind it (pipeline model)
+  *Stimulus.* The L1 holds line X in M with W clear. A transaction stores to X. Its drain
+  in D1 asks for a clean copy, and ``adl_miss`` takes a write-back entry whose WR_CLEAN
+  waits for a REQ credit. A peer's SNP_INVAL invalidates X (no R or W, so no conflict), and
+  a transactional load of X misses. Its read is held behind the write-back entry of X.
+  ``CtrlAbort`` drops the unsent clean-copy request together with its entry.
+
+  *Expected.* The held read is sent once the entry is gone, and the load is answered.
+
+  *Observed.* The read waits for a WB_ACK that never comes. The load is never answered,
+  and a later store to X that joins the read keeps the store buffer from draining, so the
+  next ``CtrlBegin`` or ``CtrlFence`` never completes. Configuration
+  ``pipe-as-specified`` reports this as a deadlock.
+
+  *Decision 10.* Configuration ``pipe`` passes with it.
+
+  *Directed test.* Line X in M. The home node BFM withholds REQ credits. ``CtrlBegin``, a
+  store to X, then a peer RD_UNIQUE for X whose SNP_INVAL the L1 answers with data, then a
+  load of X, then ``CtrlAbort``. The BFM then returns REQ credits. The load must be
+  answered with the peer's value, and a following ``CtrlBegin`` must complete. The test is
+  ``tx_abort_releases_read``, in which the held request is a transactional load or the
+  store's own upgrade.

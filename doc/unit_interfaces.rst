@@ -12,7 +12,9 @@ macro rows are ``{set, PA[5:4]}``.
 Shared tag state
 ----------------
 
-``adl_tag`` exports its flops to every unit as packed arrays.
+``adl_tag`` exports its flops as packed arrays, the line state to
+``adl_pipe``, ``adl_miss`` and ``adl_snoop`` and the pseudo-LRU bits to
+``adl_miss``.
 
 .. list-table::
    :header-rows: 1
@@ -64,8 +66,9 @@ Load pipe and tag copy 0
        that way in later cycles.
    * - ``ld_touch_valid``, ``ld_touch_set``, ``ld_touch_way``, ``ld_touch_tx``
      - pipe to tag
-     - C1 hit: the pseudo-LRU of the set is updated, and R is set when
-       ``ld_touch_tx`` is high
+     - C1 hit in the cycle in which it reads its row: the pseudo-LRU of the
+       set is updated, and R is set when ``ld_touch_tx`` is high.
+       ``ld_touch_tx`` is low in ABORTED and in the abort cycle.
 
 Drain pipe and tag copy 1
 -------------------------
@@ -119,7 +122,8 @@ Snoop pipe and tags
    * - ``tag_starved``
      - tag to snoop
      - a fill or drain has waited four cycles or more for copy 1. adl_snoop
-       returns no snoop credit while it is high.
+       returns no snoop credit in the cycle after a cycle in which it is
+       high, because the credit leaves from a flop.
 
 Fill engine and tags
 --------------------
@@ -153,16 +157,19 @@ Fill engine and tags
        cancels a D2 write to the same set and way in that cycle.
    * - ``clean_ack_valid``, ``clean_ack_set``, ``clean_ack_way``
      - miss to tag
-     - WB_ACK of a clean copy: M becomes E if the line is still M and was not
-       written since the copy was read. The miss unit tracks the second
-       condition.
+     - WB_ACK of a clean copy: M becomes E if the line is still M. No
+       drain writes the line while its entry waits (``dr_clean_busy``), so
+       an M line still holds the copied value. Not raised for the WR_CLEAN
+       of an adl-sig read-set victim, whose way may hold another line by
+       then.
 
 Data array
 ----------
 
 Every client names a way and a macro row. Per way and cycle, the priority is
 snoop read, then fill and victim engine, then load read, then drain. A drain
-that raises ``dr_data_urgent`` goes ahead of the load. A read that hits the
+that raises ``dr_data_urgent``, or ``dr_data_pressure`` without
+``ld_data_urgent``, goes ahead of the load. A read that hits the
 row buffer (the last row read, with its set, way and row) is granted without
 a macro enable and returns the buffered row in the next cycle. Every write
 to that row updates the buffer, and a fill write to its set and way clears
@@ -188,8 +195,15 @@ it. Read data reflects the row before any write granted in the same cycle.
      - D2 row write. Between the two drain requests the write goes first.
    * - ``dr_data_urgent``
      - pipe to data
-     - the drain has lost its way two cycles in a row, or six or more
-       store-buffer entries are occupied
+     - the drain has lost its way two cycles in a row
+   * - ``dr_data_pressure``
+     - pipe to data
+     - six or more store-buffer entries are occupied. The drain goes ahead
+       of a load unless ``ld_data_urgent`` is high.
+   * - ``ld_data_urgent``
+     - pipe to data
+     - the load in C1 has replayed two cycles in a row. It goes ahead of a
+       drain that raises only ``dr_data_pressure``.
    * - ``fill_data_req``, ``fill_data_we``, ``fill_data_way``,
        ``fill_data_row``, ``fill_data_wdata``, ``fill_data_gnt``,
        ``fill_data_rdata``
@@ -255,8 +269,38 @@ joined in that cycle, before it is freed. It is freed once its loads are
 answered and its COMP_ACK is sent, and until then it keeps its way reserved
 and turns away drain misses to its line.
 
-Miss unit and registers
------------------------
+Clean copies
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``dr_clean_busy``
+     - miss to pipe
+     - the line of the drain in D1 (``dr_d1_line``) has a write-back entry
+       without its WB_ACK, of either kind. The drain is cancelled and tried
+       again later, whether it is transactional or not.
+   * - ``dr_clean_valid``, ``dr_clean_line``, ``dr_clean_way``,
+       ``dr_clean_ready``
+     - pipe to miss
+     - D1 transactional drain that hits an M line with W clear. When ready,
+       adl_miss has taken a write-back entry for the clean copy (four row
+       reads and WR_CLEAN). Either way the drain is cancelled and tried
+       again later. Its WB_ACK raises ``clean_ack_valid``, the line goes
+       from M to E, and the next pass of the drain writes the row and sets W.
+   * - ``tx_abort``
+     - txc to miss
+     - a clean-copy request whose REQ is not yet sent is dropped with its
+       entry. A WR_CLEAN already sent completes, and its WB_ACK changes the
+       line only if it is still M.
+
+Registers
+---------
+
+Every event below is counted in the cycle in which it is high.
 
 .. list-table::
    :header-rows: 1
@@ -267,6 +311,31 @@ Miss unit and registers
    * - ``mshr_busy``
      - miss to regs
      - number of allocated MSHRs, from the MSHR valid flops
+   * - ``fill_error_event``, ``store_drop_event``
+     - miss to regs
+     - an errored fill frees its MSHR; a store bound to it is dropped
+   * - ``ld_accept``, ``st_accept``
+     - pipe to regs
+     - a load or a store is accepted at the core port
+   * - ``tag_enables``
+     - tag to regs
+     - enables of tag copies 0 and 1 in this cycle
+   * - ``tx_active``, ``tx_depth``
+     - txc to regs
+     - ``STATUS`` fields
+   * - ``commit_event``
+     - txc to regs
+     - the second commit cycle
+   * - ``abort_event``, ``abort_cause``, ``abort_code``
+     - txc to regs
+     - abort edge with its cause, and the request code of an explicit abort
+   * - ``conflict_line``
+     - snoop to regs
+     - line of the last snoop that S1 found in conflict, read when
+       ``abort_event`` has a conflict cause
+   * - ``gate_en``
+     - txc to regs
+     - the gated clock runs in this cycle
 
 Pipe and snoop unit
 -------------------
@@ -277,20 +346,22 @@ Pipe and snoop unit
    * - signal
      - direction
      - meaning
-   * - ``dr_d1_valid``, ``dr_d1_line``
-     - pipe to snoop
-     - a drain in D1
-   * - ``dr_d2_valid``, ``dr_d2_line``
+   * - ``dr_d1_valid``, ``dr_d1_line``, ``dr_d1_tx``
+     - pipe to snoop, miss
+     - a drain in D1, transactional when ``dr_d1_tx`` is high
+   * - ``dr_d2_valid``, ``dr_d2_line``, ``dr_d2_tx``
      - pipe to snoop
      - a drain whose row write is granted this cycle. A snoop in S1 that
-       matches it treats the line as M.
+       matches it treats the line as M, and as W when ``dr_d2_tx`` is high.
    * - ``ld_c1_tx_valid``, ``ld_c1_line``, ``ld_c2_tx_valid``, ``ld_c2_line``
      - pipe to snoop
      - transactional loads in C1 and C2
-   * - ``snp_s2_valid``, ``snp_s2_set``, ``snp_s2_way``
+   * - ``snp_s2_valid``, ``snp_s2_set``, ``snp_s2_way``, ``snp_s2_inval``
      - snoop to pipe
-     - S2 changes the state of that line this cycle. A drain in D2 to the
-       same set and way is cancelled and retried.
+     - S2 changes the state of that line this cycle, to I when
+       ``snp_s2_inval`` is high. A drain in D2 or D1 to the same set and way
+       is cancelled and retried, and a load in C1 treats the way as a miss
+       when it is invalidated.
 
 Snoop unit and miss unit
 ------------------------
@@ -336,37 +407,99 @@ Transaction control
      - meaning
    * - ``drain_req``
      - txc to pipe
-     - a FENCE, BEGIN or COMMIT waits, so every store-buffer entry drains
-       without waiting to merge
+     - a FENCE, a BEGIN in IDLE or an outermost COMMIT waits, so every
+       store-buffer entry drains without waiting to merge
    * - ``sb_empty``
      - pipe to txc
      - the store buffer is empty and no drain is in D0 to D2
-   * - ``tx_active``, ``tx_aborted``
-     - txc to units
-     - state ACTIVE (accesses are transactional) and ABORTED (stores are
-       dropped, loads set no R)
+   * - ``tx_active``
+     - txc to pipe, miss, regs
+     - state ACTIVE. Loads and stores accepted now are transactional.
+   * - ``tx_aborted``
+     - txc to pipe
+     - state ABORTED. Stores are dropped and loads set no R.
    * - ``tx_commit``
      - txc to snoop
      - first commit cycle. S1 sees R, W and the signature as clear.
    * - ``tx_gang_clear``
-     - txc to tag, sig
-     - second commit cycle. R and W clear at its end.
+     - txc to tag, snoop, sig
+     - second commit cycle (COMMIT state). R, W and the signature clear at
+       its end, and S1 still sees them clear.
    * - ``tx_abort``
-     - txc to all
-     - abort edge. W lines become invalid, R and W clear, the store buffer
-       empties, drains in D0 to D2 and clean-copy requests are cancelled.
-   * - ``tx_pipe_busy``, ``tx_miss_busy``
-     - pipe, miss to txc
-     - a transactional store is buffered or a transactional access is in a
-       pipe; an MSHR has a transactional waiter
-   * - ``capacity_abort_req``, ``victim_hold``
-     - miss to txc and back
-     - victim choice needs a capacity abort; victim choice must wait (commit
-       cycles)
-   * - ``conflict_valid``, ``conflict_cause``, ``conflict_line``,
-       ``conflict_pending``
-     - snoop to txc, regs
-     - S2 conflict with its cause and line; a conflict is held in S1 or S2
+     - txc to pipe, tag, miss, sig
+     - abort cycle. At its end W lines become invalid (``tx_gang_inval`` of
+       adl_tag), R, W and the signature clear, the store buffer empties,
+       drains in D0 to D2 are cancelled without writing, unsent clean-copy
+       requests are dropped, and loads and MSHRs lose their transactional
+       mark. No drain request and no store write is made in this cycle.
+   * - ``tx_pipe_busy``
+     - pipe to txc
+     - a transactional store is in the store buffer, or a transactional load
+       is in C0 to C2
+   * - ``tx_miss_busy``
+     - miss to txc
+     - an MSHR, or a line waiting for one, has a transactional waiter, or
+       ``capacity_abort_req`` is high
+   * - ``capacity_abort_req``
+     - miss to txc
+     - abort with ``CauseCapacity``. Raised in the cycle after victim choice
+       found only ways whose eviction needs a capacity abort (W lines, and R
+       lines in adl-base), and in the cycle after a fill error dropped a
+       transactional store or an errored upgrade invalidated an S copy with
+       R set. A choice or a drop made while ``victim_hold`` is high, or any
+       of these events in an abort cycle, raises none.
+   * - ``victim_hold``
+     - txc to miss
+     - both commit cycles. Victim choice and capacity requests wait, and a
+       victim chosen before still goes.
+   * - ``conflict_valid``, ``conflict_cause``
+     - snoop to txc
+     - S2 holds a conflict, with ``CauseConflict`` or ``CauseNontxConflict``
+       from the snoop's ``req_tx``
+   * - ``conflict_pending``
+     - snoop to txc
+     - S2 holds a conflict, or S1 holds one found on the state flops or the
+       signature. It leaves out the load and drain matches and the commit
+       mask, so it does not depend on ``tx_commit``.
    * - ``gate_en``
      - txc to clock gate
-     - enable of the R, W and signature clock ``clk_rw``
+     - enable of the R, W and signature clock ``clk_rw``, high outside IDLE
+       and in the first IDLE cycle after a transaction
+
+Signature (adl-sig)
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``sig_insert_valid``, ``sig_insert_line``
+     - miss to sig
+     - an R line without W is evicted; its line address is inserted at the
+       end of the cycle. An insert in a clearing cycle is dropped.
+   * - ``sig_probe_line``, ``sig_hit``
+     - snoop to sig and back
+     - S1 probe with the snoop's line address; the hit reflects the inserts
+       before this edge. Tied low in adl-base.
+   * - ``clk_rw``
+     - clock gate to tag, sig
+     - gated clock of the R and W flops and of the signature
+
+Reset and link
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``rst_sync_n``
+     - reset synchronizer to all units
+     - the synchronized reset
+   * - ``link_up``
+     - top to snoop, miss
+     - ``link_ready_o`` and ``hn_link_ready_i``, taken through a flop, both
+       high. Credits are returned only while it is high.

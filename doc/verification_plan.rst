@@ -9,9 +9,8 @@ reference model and the expected values are written from `Interface
 specification decides which one is changed. Each test is self-checking and
 runs with assertions enabled.
 
-The status column of each table says whether an item exists or is planned.
-Items of the transactional interface are planned until transactions are
-built.
+The status column of each table says whether an item exists, and a test's
+row says what the test checks. Neither says whether a test passes.
 
 Testbench
 =========
@@ -29,22 +28,23 @@ Testbench
        until ready, obeys the control-operation rule and never reuses an
        outstanding load id. Passes all requests and responses to the
        reference model.
-     - planned
+     - exists
    * - Home-node model
      - Inclusive L2 with a directory per line that follows the home-node
        guarantees of the interface. Per-line serialization with the
        COMP_ACK wait, non-blocking write-backs, miss latency as a parameter
        (40 cycles for the streaming target, random 20 to 60 otherwise),
        random credit delays on every channel, fill errors at a set rate and
-       a configurable ``hn_link_ready_i`` delay. A message that the line's
-       state does not expect is an error.
-     - planned
+       a configurable ``hn_link_ready_i`` delay. Every REQ is taken out of
+       its credited buffer at once. The L2 keeps its contents across a reset,
+       which the interface leaves to the home node. A message that the
+       line's state does not expect is an error.
+     - exists
    * - Peer L1 models
      - Two transaction-level caches with MESI state per line. They issue
        plain loads and stores to lines shared with the block through the
-       home node, and transactional traffic under requester-wins once
-       transactions are built.
-     - planned
+       home node, and transactional runs whose snoops carry ``req_tx``.
+     - exists
    * - Reference model
      - Golden memory per byte. It applies this core's stores in acceptance
        order and the peers' stores in home-node order, and checks each load
@@ -52,21 +52,21 @@ Testbench
        acceptance and its response. Committed transactions apply atomically
        in commit order and aborted ones vanish. Bytes of stores dropped by a
        fill error are marked unknown until the core stores to them again.
-     - planned
+     - exists
    * - Single-writer checker
      - Tracks the state of each line in the block from the fabric messages
        (grants, SNP_RSP final states, write-backs) and in the peers, and
        fails when a line has a writer and any other holder.
-     - planned
+     - exists
    * - Port monitors
      - Credit counters per channel, the handshake rules, the reset sequence,
        SNP_RSP within 8 cycles of snoop acceptance, data beats after their
        REQ or SNP_RSP, COMP_ACK per fill.
-     - planned
+     - exists
    * - Measurement
      - Prints each figure of `Targets`_ from the port monitors and the
        counters read over APB3.
-     - planned
+     - exists
 
 Each random test starts from random initial state (Verilator
 ``+verilator+rand+reset+2``, random contents in the macro models) and runs on
@@ -86,6 +86,12 @@ Plain path
      - Checks
      - Case
      - Status
+   * - ``smoke``
+     - A load miss and hits on its line, a store miss with RD_UNIQUE,
+       partial stores read back, and a store and a load of one doubleword in
+       the same cycle.
+     -
+     - exists
    * - ``reset_first_access``
      - A load, a store, a ``CtrlFence`` and an APB3 access in the first cycle
        in which each ready is high. Outputs during reset and the two
@@ -96,7 +102,8 @@ Plain path
      - Reset with every channel busy, at many points. No response after
        reset for a request before it. Traffic resumes cleanly.
      -
-     - planned
+     - no test yet. ``random_reset`` and ``random_tx_reset`` reset under
+       random traffic.
    * - ``reset_lost_data``
      - Reset after an SNP_RSP that announced data and after a WR_BACK, both
        with their data beats held by credits. Both lines are lost, and loads
@@ -122,11 +129,13 @@ Plain path
        into the entry it reads. The load returns the older bytes.
      - 2nd review 4
      - exists
-   * - ``load_replay_progress``
-     - Steady store pressure on the way of a load. The load is answered
-       within its replay bound.
+   * - ``load_vs_pressure_drain``
+     - One partial store a cycle to the other lines of a way keeps six to
+       eight store-buffer entries draining into it, urgent by occupancy,
+       while loads hit rows of that way with gaps of 0 to 3 cycles. Every
+       load is answered within the replay bound of the load pipeline.
      -
-     - planned
+     - exists
    * - ``hit_under_miss``
      - Hits answered while misses are outstanding, out of order by id.
      -
@@ -148,9 +157,10 @@ Plain path
      - exists
    * - ``drain_starvation``
      - A spin loop of loads on the line of a pending store, or on another
-       line of its way. A snoop 64 cycles after the store is accepted finds
-       it in the line. The interface gives no bound, so the 64 cycles are the
-       testbench's figure.
+       line of its way. A snoop 1,000 cycles after the store is accepted
+       (``+drain_window``), while the loop still runs, must find it in the
+       line. The interface specifies no visibility bound, so the window is
+       the test's own progress limit and not a limit of the specification.
      - DR9
      - exists
    * - ``warmup_spread``
@@ -176,14 +186,15 @@ Plain path
      -
      - exists
    * - ``snoop_vs_load_hit``
-     - A load in C0 and C1 while the snoop of its line is in S2.
+     - A plain load in C0 and C1 while the snoop of its line is in S2.
      - 2nd review 2
-     - planned
+     - no test yet at the top level. ``tb_pipe`` has the snoop-kill case,
+       and ``tx_load_vs_inval`` sweeps a transactional load.
    * - ``snoop_vs_victim``
      - A snoop of a dirty victim during its copy and after its
        invalidation, and a WB_ACK while the snoop reads the entry.
      -
-     - planned
+     - no test yet
    * - ``snoop_flood``
      - A snoop every cycle with fills and drains waiting. Fills and drains
        progress and all SNP_RSPs meet their bound.
@@ -206,13 +217,57 @@ Plain path
      -
      - exists
    * - ``control_error_ops``
-     - ``CtrlBegin``, ``CtrlCommit`` and ``CtrlAbort`` answer
-       ``StatusError`` and change no state.
+     - ``CtrlCommit`` and ``CtrlAbort`` outside a transaction answer
+       ``StatusError`` and change no state, no abort or commit is counted,
+       and ``irq_i`` outside a transaction has no effect.
      -
      - exists
    * - ``regs_access``
      - Each register's reset value and access type, ``pslverr_o`` cases,
-       write-one-to-clear, counter clear against a same-cycle event.
+       write-one-to-clear, counter clear.
+     -
+     - exists
+   * - ``regs_reset_values``
+     - Every register at its reset value after power-on, after a reset of
+       an idle block whose counters and ``FILL_ERROR`` were set, and after a
+       reset with misses, fills and drains under way. ``CYCLES`` counts from
+       the release of the reset.
+     -
+     - exists
+   * - ``regs_access_types``
+     - Writes to every read-only register raise ``pslverr_o`` and change
+       nothing. ``CONTROL`` acts on bit 0 only and reads 0.
+       ``CLEAR_COUNTERS`` clears every counter and leaves ``FILL_ERROR``.
+       ``FILL_ERROR`` is cleared only by writing 1 to bit 0. Reads and
+       writes of every unmapped word and every misaligned address raise
+       ``pslverr_o``, read 0 and change nothing, and reads have no side
+       effects.
+     -
+     - exists
+   * - ``regs_counters``
+     - ``CYCLES``, ``LOADS`` and ``STORES`` count exactly, a clear in the
+       cycle of an accepted load or store wins, and ``DATA_ENABLES`` and
+       ``TAG_ENABLES`` follow the enable rules of `Microarchitecture
+       <microarchitecture.rst>`__ for load hits with and without the row
+       buffer, full and partial drains, a load miss and a store miss.
+       ``FILL_ERRORS``, ``STORE_DROPS`` and ``MSHR_BUSY`` count, the last at
+       least each read from REQ to COMP_ACK. Saturation at 0xFFFF_FFFF is
+       not reached, because ``CYCLES`` would need 2\ :sup:`32` cycles.
+     -
+     - exists
+   * - ``regs_under_traffic``
+     - Random reads, counter clears, write-one-to-clear and erroring
+       accesses while the core, the peers and fill errors keep the block
+       busy. Counters never go back without a clear and lie between the
+       events up to four cycles before the read and those up to the read.
+       After the traffic the counts are exact.
+     -
+     - exists
+   * - ``regs_reset_mid_access``
+     - A reset in the setup phase, in the access phase, or before an access
+       that then starts during reset. The access is held and completes at
+       the first edge with ``pready_o`` high after reset, with reset values
+       and the ``pslverr_o`` of the address.
      -
      - exists
    * - ``protocol_errored_upgrade``
@@ -241,9 +296,12 @@ Plain path
      -
      - exists
    * - Counterexample case 1
-     - Store during a clean copy. Needs transactions.
+     - Store during a clean copy. The first run of the case (WB_ACK
+       released, then eviction) is part of ``tx_late_wbclean_ack``. The
+       second run (snoop data taken ahead of the WR_CLEAN and the SNP_RSP)
+       has no test yet.
      - 2nd review 1
-     - planned
+     - partly
 
 .. list-table:: Random and measurement tests of the plain path
    :header-rows: 1
@@ -254,13 +312,15 @@ Plain path
      - Case
      - Status
    * - ``random_plain``
-     - Plain traffic of the block and both peers on fixed seeds, random
-       credit delays on every channel, fill errors, random initial state.
+     - Plain traffic of the block and both peers, 100,000 cycles on each of
+       eight fixed seeds. The seed draws the line pool, the peer rate, the
+       credit delays on every channel, the fill-error rate and the miss
+       latency. Random initial state.
      -
      - exists
    * - ``random_reset``
-     - As ``random_plain`` with resets at random cycles and a request in the
-       first ready cycle after each.
+     - As ``random_plain`` with a reset every 2,000 to 20,000 cycles and a
+       request in the first ready cycle after each.
      -
      - exists
    * - ``inplace_stream``
@@ -272,8 +332,18 @@ Plain path
      - DR9
      - exists
    * - ``random_hit_stream``
-     - Hit throughput on independent random loads and stores (reported).
+     - Hit throughput on independent random loads and stores.
      - DR9
+     - exists
+   * - ``wait_pool_full``
+     - Loads miss with the fills held back, on 12 lines with four loads each
+       interleaved, on 40 lines with one load each, and on 5 lines with eight
+       loads each in turn. The port may hold a load before 32 are waiting
+       only while eight MSHRs are busy and four more lines wait for one. On
+       5 lines exactly 32 are accepted and the next one is held. One read
+       per line of the accepted loads is sent for at most eight lines until
+       fills return, and every load is answered without error.
+     -
      - exists
    * - ``streaming_miss``
      - MSHR occupancy on the streaming-miss pattern.
@@ -295,21 +365,49 @@ with expected values from a small model of the unit's rules in
      - Checks
      - Status
    * - ``tb_data``
-     - Per-way priority, urgent drains, row buffer hits, updates and clears,
-       enable count.
-     - planned
+     - Per-way priority, urgent drains, loads under occupancy pressure, row
+       buffer hits, updates and clears, enable count, reset in mid-traffic.
+     - exists
    * - ``tb_tag``
      - Hit compare, state-write priority, fill install into both copies,
-       copy 1 priority and starvation flag.
-     - planned
+       copy 1 priority and starvation flag, pseudo-LRU.
+     - exists
+   * - ``tb_pipe``
+     - Merging, forwarding, same-cycle store and load, lazy drain, replay
+       with a younger store, fill-response priority, snoop kill in C1, fill
+       errors, drain urgency and load pressure with the replay bound, COMP_ACK
+       hold, aborts with a drain in D0, D1 and D2, transactional marks of
+       loads and stores, stores and loads in ABORTED, random traffic with
+       and without reset.
+     - exists
+   * - ``tb_miss``
+     - MSHR merging, load-wait pool and overlays, write-back buffer, fills
+       and victims against a tag and data model, fill errors, clean copies
+       and their drop at an abort, capacity requests from victim choice and
+       from fill errors under transactional stores, R at install.
+     - exists
    * - ``tb_snoop``
-     - Snoop outcomes, response bound, credit return and throttling,
-       write-back entry source and hold.
-     - planned
+     - Snoop outcomes with R, W, drain and load matches, the commit mask,
+       response bound, credit return and throttling, write-back entry source
+       and hold.
+     - exists
+   * - ``tb_txc``
+     - Control operations in every state against a model of ``adl_txc``,
+       nesting, explicit and asynchronous aborts, races of operations with
+       aborts, the commit condition and its two cycles, masking of abort
+       sources in the commit cycles, reset in a transaction, random traffic.
+     - exists
+   * - ``tb_sig``
+     - Signature inserts, probes and clears against hash indexes computed
+       outside the RTL, inserts dropped in a clearing cycle or with the
+       gated clock stopped.
+     - exists
    * - ``tb_regs``
-     - Register map, access types, ``pslverr_o``, counting and clear of the
-       counters. Saturation at 0xFFFF_FFFF is not reached in simulation.
-     - planned
+     - Register map against the C header (parsed as text and compiled),
+       access types, ``pslverr_o``, counting, clear and saturation of the
+       counters from preloaded values, transaction registers, reset in a
+       transfer.
+     - exists
 
 Transactions
 ------------
@@ -322,84 +420,147 @@ Transactions
      - Checks
      - Case
      - Status
-   * - ``tx_clean_copy_snoop``
+   * - ``tx_dr1``, ``tx_snoop_clean_wb``
      - A transactional store to an M line, WR_CLEAN held by credits, then
        snoops before and after commit. A snoop hitting a line whose clean
        write-back is still in the buffer is answered from the line.
      - DR1
-     - planned
-   * - ``tx_commit_snoop_race``
+     - exists
+   * - ``tx_dr2``, ``tx_snoop_commit_cycle``
      - A conflicting snoop in S1 and S2 in the cycles around the first
        commit cycle, including a snoop arriving in the commit cycle.
      - DR2
-     - planned
-   * - ``tx_abort_drain``
+     - exists
+   * - ``tx_dr3``
      - An abort with transactional drains in D0, D1 and D2.
      - DR3
-     - planned
-   * - ``tx_commit_irq``
+     - exists
+   * - ``tx_dr4``
      - ``irq_i`` and a capacity eviction in each commit cycle.
      - DR4
-     - planned
-   * - ``tx_async_abort_begin``
-     - An asynchronous abort together with a nested ``CtrlBegin``, and every
-       control operation in ABORTED.
+     - exists
+   * - ``tx_dr5``, ``tx_begin_commit_race``
+     - An asynchronous abort together with a nested ``CtrlBegin``, an inner
+       and an outermost ``CtrlCommit``, and a ``CtrlCommit`` answered in
+       ABORTED.
      - DR5
-     - planned
-   * - ``tx_late_wb_ack``
+     - exists
+   * - ``tx_dr8``
+     - A transactional load of an S line, then a store that upgrades it. A
+       peer's write before and after the fill aborts, and the line holds one
+       way.
+     - DR8
+     - exists
+   * - ``tx_late_wbclean_ack``
      - WR_CLEAN sent, explicit abort, plain store to the line, then the
        WB_ACK. The line stays M. A variant downgrades it to S first.
      - 2nd review 1
-     - planned
-   * - ``tx_load_snoop_c0``
+     - exists
+   * - ``tx_load_vs_inval``
      - A transactional load in C0 while SNP_INVAL of its line is in S1.
        The transaction aborts or the load misses.
      - 2nd review 2
-     - planned
-   * - ``sig_evicted_read_set``
+     - exists
+   * - ``tx_sig_dirty_r_victim``, ``tx_sig_clean_r_victim``
      - adl-sig: dirty and clean read-set victims, then a peer reads and
        writes the line. The transaction aborts.
      - 2nd review 3
-     - planned
+     - exists
    * - ``tx_fill_error_store``
      - A transactional store whose RD_UNIQUE fill returns an error. The
        transaction aborts with ``CauseCapacity``.
      - 2nd review 5
-     - planned
+     - exists
    * - ``tx_fill_after_abort``
      - A fill for a transactional load arriving after the abort does not
        set R.
      -
-     - planned
+     - exists
    * - ``tx_nesting``
      - Depths 1 to 7, ``CtrlBegin`` at depth 7, inner commits.
      -
-     - planned
+     - exists
+   * - ``tx_explicit_abort``
+     - ``CtrlAbort`` with its code over E and M lines. The stores vanish
+       and the L2 keeps the values from before the transaction.
+     -
+     - exists
+   * - ``tx_aborted_stale``
+     - Loads and stores accepted in ABORTED. The stores are dropped, and no
+       load leaves a line in the next read set.
+     -
+     - exists
    * - ``tx_commit_latency``
-     - Commit time with write sets of 1 to 64 lines.
+     - Commit time with drained write sets of 1, 2, 8, 32 and 64 lines,
+       clean and dirty, measured as the response time minus the cycle of
+       acceptance and compared with 2. A commit behind buffered stores is
+       reported only.
      -
-     - planned
-   * - ``tx_conflict_bounds``
-     - Abort report and SNP_RSP time for conflicting snoops of every kind.
+     - exists
+   * - ``tx_conflict_latency``
+     - One conflicting snoop per case (home probe, peer store, peer load, on
+       R and W lines, ``req_tx`` set and clear): outcome, SNP_RSP state and
+       data flag, abort report and SNP_RSP times against 4 and 8 cycles,
+       ``LAST_ABORT`` and ``LAST_ABORT_LINE``.
      -
-     - planned
-   * - ``tx_capacity``
+     - exists
+   * - ``tx_model_smoke``
+     - Commit, explicit abort, nesting, operations in IDLE, conflicts of
+       both kinds and an interrupt, checked by the reference model.
+     -
+     - exists
+   * - ``random_tx``, ``random_tx_reset``
+     - The harsher random transactional mix of `Random transactional mix`_
+       on eight seeds each, with conflicts, interrupts, explicit and nesting
+       aborts, fill errors and backpressure, checked by the reference model.
+       The second adds resets in the middle of transactions.
+     -
+     - exists
+   * - ``tx_error_upgrade_r``
+     - Counterexample case 4 of `Protocol model <protocol_model.rst>`__. A
+       transaction reads a line held in S and stores to it, and the upgrade
+       fill returns with the error bit. The transaction aborts with
+       ``CauseCapacity`` (report, or the answer of a waiting COMMIT), the S
+       copy is gone, the store is never visible and the fill-error status
+       and counters are set. ``tb_miss`` checks the same abort without a
+       waiting store, and its absence in abort and commit cycles.
+     -
+     - exists
+   * - ``tx_abort_releases_read``
+     - Counterexample case 5. A clean copy stays unsent for lack of REQ
+       credits, a snoop takes the line, and a transactional load or the
+       store's own upgrade is held behind the clean copy. An explicit abort
+       drops it, and every held request completes without a WR_CLEAN.
+     -
+     - exists
+   * - ``tx_capacity_abort``
      - Eviction of W lines, and of R lines in adl-base.
      -
-     - planned
+     - exists
    * - ``tx_interrupt``
      - ``irq_i`` during a transaction, before it and in ABORTED.
      -
-     - planned
-   * - ``sig_insert_at_clear``
+     - exists
+   * - ``tx_sig_clear_race``
      - adl-sig: an R line evicted in the cycle the signature clears.
      -
-     - planned
-   * - ``random_mix``
-     - The random transactional mix on fixed seeds with the block, both
-       peers and the reference model. Prints the enable and gating figures.
+     - exists
+   * - ``tx_sig_evict_no_abort``, ``tx_sig_conflict``
+     - adl-sig: read-set evictions without abort, an SNP_SHARED of an
+       evicted line answered S, an SNP_INVAL of it aborting in bound.
+     -
+     - exists
+   * - ``tx_sig_false_positive``
+     - adl-sig: SNP_SHARED of 1,000 lines never read while 208 read-set
+       lines are in the signature. Prints the false-positive count.
+     -
+     - exists
+   * - ``tx_power_mix``
+     - The random transactional mix with the block, both peers and the
+       reference model. Prints the data- and tag-macro enables per access
+       and the gate figure, and compares them with the targets.
      - DR10
-     - planned
+     - exists
 
 All tests run in ``make test``.
 
@@ -409,7 +570,8 @@ Cover points
 The points of the plain path are concurrent cover properties at the end of
 the module that holds their signals, with labels starting ``c_``. ``make
 coverage`` runs the test list on both builds and fails while any of them is
-never hit. The status column gives the module and the result of that target.
+never hit, and when any run writes no coverage data, as a failed or
+timed-out run does. The status column gives the module and the result of that target.
 The replays of a load are counted over consecutive C1 cycles in which it loses
 its way, starting with its first C1 cycle.
 
@@ -423,7 +585,8 @@ its way, starting with its first C1 cycle.
        a line held only in a write-back entry
      - ``adl_snoop``, hit
    * - Each snoop outcome with ``req_tx`` set
-     - planned
+     - ``adl_snoop`` has conflicts with and without ``req_tx`` only, not
+       each outcome
    * - Snoop in S1 with a drain of its line in D1 or D2
      - ``adl_snoop``, hit
    * - Snoop in S2 with a drain of its line in D1 or D2
@@ -473,7 +636,10 @@ its way, starting with its first C1 cycle.
      - ``adl_miss_fill``, hit
    * - Each abort cause, each control operation in each state, commit with a
        snoop in S1 and S2
-     - planned
+     - ``adl_txc`` has commit start, commit held by a conflict, nesting and
+       explicit aborts, an asynchronous abort with an operation open, a held
+       abort report and an operation in ABORTED. Points per asynchronous
+       cause and per operation and state do not exist yet.
 
 Random transactional mix
 ========================
@@ -515,6 +681,21 @@ and is not changed to meet a target.
      - The hot region is touched once, then 100,000 cycles are measured.
    * - Expected miss rate
      - About 2% of accesses (one miss per cold or shared run).
+
+``tx_power_mix`` runs this mix. Each run waits until every earlier access
+has been accepted. Outside a transaction a run starts one with the
+probability that places the stated share of runs in transactions (11.8% for
+40% and a mean of five runs), and a nested pair encloses a random span of the
+transaction's runs. The counters are cleared once the hot region has been
+touched and are read over APB3 when the core and the home node are idle. For
+the gate figure the testbench counts a cycle as transactional from the
+``CtrlBegin`` response up to the response that ends the transaction or the
+acceptance of its abort report. It takes the clock as enabled in each of
+those cycles, except the four before an abort report and those while the
+report waits, which may already be ABORTED. ``random_tx`` checks a
+harsher variant (60% of runs in transactions of 1 to 8 runs, 10% in the
+shared region, more nesting and aborts, interrupts, fill errors and snoops
+aimed at the running transaction) and measures no power figure.
 
 Estimate of data-macro enables
 ------------------------------
@@ -591,9 +772,6 @@ enabled cycle after each, the gated clock is estimated to be off in 96% of
 non-transactional cycles. Each further enabled cycle per transaction costs
 about four points, so the enable must not rise before the first ACTIVE cycle.
 
-Until transactions are built, ``random_mix`` can run with ``CtrlFence`` in
-place of the outermost ``CtrlBegin`` and ``CtrlCommit``. Its figure then lacks
-the clean copies and is not a measurement of the target.
 
 Targets
 =======
@@ -618,21 +796,21 @@ Targets
        another), 10,000 cycles each after warm-up
      - ``make test``
    * - Random hit throughput
-     - reported
+     - 1 load and 1 store per cycle
      - ``random_hit_stream``, independent random loads and stores to
        resident lines
      - ``make test``
    * - Data-macro enables per access
      - at most 1.3
-     - ``random_mix``, ``DATA_ENABLES`` over accepted loads and stores
+     - ``tx_power_mix``, ``DATA_ENABLES`` over accepted loads and stores
      - ``make test``
    * - Tag-macro enables per access
      - reported
-     - ``random_mix``, ``TAG_ENABLES``
+     - ``tx_power_mix``, ``TAG_ENABLES``
      - ``make test``
    * - Gated logic idle
      - at least 95% of non-transactional cycles
-     - ``random_mix``
+     - ``tx_power_mix``
      - ``make test``
    * - Commit
      - 2 cycles after drain, any write-set size
@@ -640,7 +818,7 @@ Targets
      - ``make test``
    * - Conflicting snoop
      - abort report within 4 cycles, SNP_RSP within 8
-     - ``tx_conflict_bounds``, ``random_mix``
+     - ``tx_conflict_latency``, ``random_tx``
      - ``make test``, ``make formal``
    * - Streaming misses
      - at least 7 MSHRs busy with a 40-cycle L2
@@ -668,32 +846,73 @@ Other checks
    * - ``make lint``
      - Verilator ``-Wall`` and slang on each build, every waiver with a
        reason.
-     - planned
+     - exists
    * - ``make test``
-     - All tests above on both builds, with the figures printed.
-     - planned
+     - Every line of ``dv/tests/tests.list`` on the builds it names, and the
+       unit testbenches, with the figures printed.
+     - exists
    * - ``make elab``
      - Yosys reads each build and finds no unintended latch, combinational
        loop, undriven or multiply driven net.
-     - planned
+     - exists
    * - ``make model``
      - The Rumur models of `Protocol model <protocol_model.rst>`__. Runs
        outside CI.
-     - planned
+     - exists
    * - ``make coverage``
      - 90% of lines and branches, every exclusion with a reason, and the
        cover points above.
-     - planned
+     - exists
    * - ``make formal``
      - SymbiYosys proofs of the single-writer property, of every MSHR
-       request getting one fill and one COMP_ACK, and of the SNP_RSP bound.
-       Each bounded proof states its depth. Each property is also a
-       concurrent assertion in simulation.
-     - planned
+       request getting one fill and one COMP_ACK, of the SNP_RSP bound, and
+       of the commit and abort sequencing of ``adl_txc``, each from a
+       ``.sby`` file in ``dv/formal``. Each bounded proof states its depth.
+       Each property is also a concurrent assertion in simulation.
+     - exists
    * - ``make mutants``
-     - 30 one-line RTL faults, each run against the test that should catch
-       it.
-     - planned
+     - 47 one-line RTL faults, each run against the test that should catch
+       it. See `Mutants`_.
+     - exists
    * - ``make synth``, ``make pnr``
      - Synthesis of the full design, and layout of each build at 400 MHz.
-     - planned
+     - exists
+
+Mutants
+-------
+
+Each row of ``dv/mutants/mutants.tsv`` is a one-line RTL fault. The rows
+are drawn by ``dv/mutants/draw.py`` and only ever added, and a row is
+removed only when it does not build or its line is gone. ``make mutants``
+runs ``dv/mutants/run.sh``, which applies each fault to a copy of the tree
+and runs the test named in its row there. A failing test kills the
+mutant, and the testbench cycle watchdog counts as a failure. A build
+error, a wall-clock time-out or a line that can no longer be found gives
+no verdict and fails the target. At most two survivors can be waived, each
+with a written reason in the table. One is waived (m25, an equivalent
+mutant of the drain busy flag).
+
+The table holds 47 rows. Six rows (m18, m19, m20, m22, m26 and m28) were
+removed because their lines were rewritten for transactions. Rows m31 to
+m53 cover the transactional logic and were drawn unit by unit from
+``adl_txc`` (6), ``adl_tag`` (6), ``adl_snoop`` (6), ``adl_sig`` (1) and
+``adl_regs`` (4). They name the unit testbench, so they need no top-level
+build. The draw hit the gang invalidate and the conflict check, but none of
+the ``adl_tag`` lines that set and clear the R and W bits.
+
+.. list-table:: Mutant results (``run.sh`` on the rows named, as called by ``make mutants``)
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Rows
+     - Tests
+     - Result
+   * - m31 to m53
+     - ``tb_txc``, ``tb_tag``, ``tb_snoop``, ``tb_sig``, ``tb_regs``
+     - 23 killed
+   * - m01 to m30 without m10
+     - unit testbenches
+     - 22 killed, m25 survived (waived)
+   * - m10
+     - ``random_plain``
+     - not run here, because it needs the top-level build
