@@ -2771,6 +2771,125 @@ task automatic test_tx_error_upgrade_r();
   finish_test();
 endtask
 
+// The upgrade of an S line is left open by an explicit abort, and the next transaction reads
+// the S copy. The errored fill of that upgrade drops the copy from the directory, so the peer's
+// write reaches no snoop and the read set must abort on the fill itself.
+task automatic test_tx_error_upgrade_reread();
+  line_t x;
+  line_data_t old_value;
+  line_data_t new_value;
+  longint unsigned start;
+  longint unsigned second;
+  longint unsigned failed_at;
+  int control;
+  int slot;
+  int fill;
+  int first_load;
+  int index;
+  int waited;
+  int unsigned reads;
+  int unsigned uniques;
+  adl_mesi_e peer_state;
+  bit missed;
+  string what;
+  tx_start();
+  what = "errored upgrade under a read of the next transaction";
+  x = set_line(23, 2);
+  share_line(x, what);
+  old_value = golden_line(x);
+  uniques = u_home.unique_reads_of(x);
+  u_home.forced_errors.push_back(x);
+
+  // upgrade held at the home node, store dropped by the abort
+  u_home.miss_latency_min = 1_000_000;
+  u_home.miss_latency_max = 1_000_000;
+  start = cycle;
+  control = seen_ctrl.size();
+  hold_abort_report(1'b1);
+  u_core.control(CtrlBegin);
+  u_core.store(dw_at(x, 3), 8'hff);
+  wait_req(x, ReqRdUnique, start, what);
+  u_core.control(CtrlAbort, 8'h44);
+  wait_ctrl_done(control + 2, what);
+  expect_ctrl(control, CtrlBegin, StatusOk, 1, CauseNone, 8'h00, what);
+  expect_ctrl(control + 1, CtrlAbort, StatusAborted, 0, CauseExplicit, 8'h44, what);
+  if (fill_of(x, start) >= 0) fail($sformatf("%s: setup: the RD_UNIQUE was filled before the abort", what));
+
+  // the next transaction reads the S copy
+  second = cycle;
+  reads = u_home.reads_of(x);
+  first_load = u_core.load_log.size();
+  u_core.control(CtrlBegin);
+  u_core.load(dw_at(x, 5));
+  waited = 0;
+  while (u_core.load_log.size() == first_load) begin
+    next_cycle();
+    if (++waited > 2000) fail($sformatf("%s: the load of the S line was not answered in 2000 cycles", what));
+  end
+  wait_ctrl_done(control + 3, what);
+  idle_cycles(8);
+  expect_ctrl(control + 2, CtrlBegin, StatusOk, 1, CauseNone, 8'h00, what);
+  index = latest_load(dw_at(x, 5));
+  if (index < first_load || u_core.load_log[index].error) fail($sformatf("%s: setup: the load of the S line was not answered", what));
+  if (u_core.load_log[index].data != old_value[64*5+:64]) begin
+    fail($sformatf("%s: the load of the S line returned %h, expected %h", what, u_core.load_log[index].data,
+                   old_value[64*5+:64]));
+  end
+  if (u_home.reads_of(x) != reads) fail($sformatf("%s: setup: the load of the S line sent a read, so it did not hit", what));
+  if (fill_of(x, start) >= 0) fail($sformatf("%s: setup: the RD_UNIQUE was filled before the load hit", what));
+  if (count_reqs(x, ReqRdUnique, start) != 1) begin
+    fail($sformatf("%s: setup: %0d RD_UNIQUE of the line, expected one open", what, count_reqs(x, ReqRdUnique, start)));
+  end
+  if (aborts_since(start) != 0) fail($sformatf("%s: setup: an abort report before the errored fill", what));
+
+  // errored fill of the held upgrade
+  slot = -1;
+  /*verilator unroll_disable*/
+  for (int s = 0; s < $size(u_home.slots); s++) begin
+    if (u_home.slots[s].valid && u_home.slots[s].agent == AgentDut && u_home.slots[s].line == x) slot = s;
+  end
+  if (slot < 0) fail($sformatf("%s: setup: the home node holds no RD_UNIQUE of the line", what));
+  u_home.miss_latency_min = 20;
+  u_home.miss_latency_max = 60;
+  u_home.slots[slot].ready_at = cycle;
+  fill = -1;
+  waited = 0;
+  while (fill < 0) begin
+    fill = fill_of(x, start);
+    if (fill < 0) next_cycle();
+    if (++waited > 2000) fail($sformatf("%s: no fill for the RD_UNIQUE in 2000 cycles", what));
+  end
+  if (!seen_fills[fill].error) fail($sformatf("%s: setup: the upgrade fill carried no error", what));
+  if (u_home.holder(x, AgentDut) != HoldNone) fail($sformatf("%s: setup: the directory still lists the core after the errored fill", what));
+  failed_at = seen_fills[fill].at;
+
+  // the peer takes the line with no snoop of the core and writes C
+  u_peer1.store(dw_at(x, 5));
+  wait_fabric_quiet(what);
+  new_value = golden_line(x);
+  if (new_value == old_value) fail($sformatf("%s: setup: the peer store did not change the line", what));
+  if (snoop_since(x, failed_at) >= 0) fail($sformatf("%s: setup: the peer write snooped the core", what));
+  if (u_home.unique_reads_of(x) != uniques + 1) begin
+    fail($sformatf("%s: %0d RD_UNIQUE of the line from the core, expected the upgrade only", what,
+                   u_home.unique_reads_of(x) - uniques));
+  end
+  peer_state = u_peer1.state_of(x);
+  if (peer_state != MesiM) fail($sformatf("%s: setup: peer 2 holds the line in %s after its store", what, peer_state.name()));
+
+  // the read of the old value must not commit
+  u_core.control(CtrlCommit);
+  expect_aborted_commit(second, control + 3, CauseCapacity, what);
+  if (seen_aborts[first_abort_since(second)].raised < failed_at) begin
+    fail($sformatf("%s: the abort report rose in cycle %0d, before the errored fill in cycle %0d", what,
+                   seen_aborts[first_abort_since(second)].raised, failed_at));
+  end
+
+  // the dropped copy misses and reads C
+  core_sees(x, new_value, what, missed);
+  if (!missed) fail($sformatf("%s: the S copy still hit after the errored upgrade", what));
+  finish_test();
+endtask
+
 // The block is left with no REQ credit, so a clean copy cannot leave. The home node takes
 // every REQ at once, so the reads that use up the credits complete.
 task automatic use_up_req_credits(int unsigned first_tag, string what);
@@ -2891,6 +3010,11 @@ end
 initial begin
   wait (test_go);
   if (claim_test("tx_abort_releases_read")) test_tx_abort_releases_read();
+end
+
+initial begin
+  wait (test_go);
+  if (claim_test("tx_error_upgrade_reread")) test_tx_error_upgrade_reread();
 end
 
 task automatic run_tx_directed(input string name, output bit found);
