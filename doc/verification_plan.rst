@@ -194,7 +194,7 @@ Plain path
      - A snoop of a dirty victim during its copy and after its
        invalidation, and a WB_ACK while the snoop reads the entry.
      -
-     - no test yet
+     - exists
    * - ``snoop_flood``
      - A snoop every cycle with fills and drains waiting. Fills and drains
        progress and all SNP_RSPs meet their bound.

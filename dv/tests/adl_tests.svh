@@ -1748,6 +1748,145 @@ task automatic test_reset_lost_data();
   finish_test();
 endtask
 
+// a snoop of a dirty victim around its copy into the write-back entry, and a WB_ACK during the snoop's read
+task automatic test_snoop_vs_victim();
+  line_t victim;
+  line_t incoming;
+  string what;
+  bit inval;
+  bit probed;
+  int unsigned offset;
+  int unsigned ack_wait;
+  int step;
+  int fill_at;
+  int snoop_at;
+  int write_back_at;
+  int ack_at;
+  int data_at;
+  int unsigned write_back_id;
+  int unsigned snoop_id;
+  int first_snoop;
+  int index;
+  adl_mesi_e state;
+  bit data;
+  int written_back;
+  int entry_met;
+  int ack_during_read;
+  int before_write_back;
+  int after_ack;
+  int shared_answers;
+  u_home.credit_hold_permille = 0;
+  u_peer0.evict_permille = 0;
+  u_peer1.evict_permille = 0;
+  apply_reset(4);
+  written_back = 0;
+  entry_met = 0;
+  ack_during_read = 0;
+  before_write_back = 0;
+  after_ack = 0;
+  shared_answers = 0;
+
+  // one set per trial, so every set starts empty and its eight ways hold the eight stored lines
+  for (int trial = 0; trial < int'(NumSets); trial++) begin
+    offset = trial % 16;
+    inval = (trial / 16) % 2 != 0;
+    ack_wait = (trial >= 32) ? 40 : 0;
+    victim = set_line(trial, 0);
+    incoming = set_line(trial, 8);
+    what = $sformatf("trial %0d (%s sent %0d cycles after the fill, WB_ACK delay %0d)", trial,
+                     either(inval, "SNP_INVAL", "SNP_SHARED"), offset, ack_wait);
+
+    // eight dirty lines, the victim least recently used
+    for (int index_dw = 0; index_dw < 8; index_dw++) u_core.store(dw_at(victim, index_dw), random_be());
+    for (int tag = 1; tag < 8; tag++) u_core.store(dw_at(set_line(trial, tag), tag % 8));
+    u_core.control(CtrlFence);
+    wait_idle();
+    for (int tag = 1; tag < 8; tag++) begin
+      u_core.load(dw_at(set_line(trial, tag), 0));
+      wait_core_idle();
+    end
+    wait_idle();
+    for (int tag = 0; tag < 8; tag++) begin
+      if (u_home.reads_of(set_line(trial, tag)) != 1) fail($sformatf("%s: setup: line %0d of the set was not resident", what, tag));
+    end
+
+    // the ninth line of the set, and the probe at a fixed distance from its fill
+    u_home.ack_delay = ack_wait;
+    first_snoop = u_home.snoop_log.size();
+    fill_at = -1;
+    snoop_at = -1;
+    write_back_at = -1;
+    ack_at = -1;
+    data_at = -1;
+    write_back_id = 0;
+    snoop_id = 0;
+    probed = 1'b0;
+    u_core.load(dw_at(incoming, 3));
+    step = 0;
+    do begin
+      @(negedge clk);
+      if (fill_valid && fill_at < 0) fill_at = step;
+      if (fill_at >= 0 && !probed && step == fill_at + int'(offset)) begin
+        u_home.probe(victim, inval);
+        probed = 1'b1;
+      end
+      if (req_valid && req.op == ReqWrBack && req.addr == victim) begin
+        write_back_at = step;
+        write_back_id = 32'(req.id);
+      end
+      if (snp_valid && snp.addr == victim) begin
+        snoop_at = step;
+        snoop_id = 32'(snp.id);
+      end
+      if (dat_valid && dat.op == DatSnoop && snoop_at >= 0 && 32'(dat.id) == snoop_id && data_at < 0) data_at = step;
+      if (ack_valid && write_back_at >= 0 && 32'(ack.id) == write_back_id && ack_at < 0) ack_at = step;
+      if (++step > 4000) fail($sformatf("%s: the trial did not settle within 4000 cycles", what));
+    end while (!probed || snoop_at < 0 || agents_busy() || !u_home.idle());
+    wait_idle();
+    u_home.ack_delay = 0;
+
+    // outcome of the snoop
+    index = last_snoop_of(victim, first_snoop);
+    if (index < 0) fail($sformatf("%s: no SNP_RSP for the victim", what));
+    state = u_home.snoop_log[index].state;
+    data = u_home.snoop_log[index].data;
+    if (inval && state != MesiI) fail($sformatf("%s: answered %s", what, state.name()));
+    if (ack_at >= 0 && ack_at < snoop_at) begin
+      after_ack++;
+      if (state != MesiI || data) fail($sformatf("%s: snoop accepted %0d cycles after the WB_ACK answered %s with data %0d, expected I without data",
+                                                 what, snoop_at - ack_at, state.name(), data));
+    end else if (ack_at != snoop_at) begin
+      if (!data) begin
+        fail($sformatf("%s: snoop accepted with the write-back %s answered %s without data (WR_BACK at %0d, snoop at %0d, WB_ACK at %0d, fill at %0d)",
+                       what, either(write_back_at >= 0, "unacknowledged", "not yet sent"), state.name(),
+                       write_back_at, snoop_at, ack_at, fill_at));
+      end
+    end
+    if (state == MesiS) shared_answers++;
+    if (write_back_at >= 0) written_back++;
+    if (write_back_at < 0 || snoop_at < write_back_at) before_write_back++;
+    if (write_back_at >= 0 && write_back_at <= snoop_at && ack_at > snoop_at) begin
+      entry_met++;
+      if (data_at >= 0 && ack_at <= data_at) ack_during_read++;
+    end
+    if (data && data_at < 0) fail($sformatf("%s: SNP_RSP announced data but no snoop data beat followed", what));
+
+    // directory and L2, then the line read back through the core
+    if (u_home.owner_of(victim) >= 0) fail($sformatf("%s: agent %0d still owns the victim", what, u_home.owner_of(victim)));
+    tb_model_pkg::check_line(victim, u_home.l2_line(victim), $sformatf("%s: L2 copy", what));
+    for (int index_dw = 0; index_dw < 8; index_dw++) u_core.load(dw_at(victim, index_dw));
+    wait_idle();
+  end
+
+  info($sformatf({"%0d trials: victim written back in %0d, snoop before the WR_BACK in %0d, snoop on the unacknowledged entry in %0d,",
+                  " WB_ACK while the entry was read in %0d, snoop after the WB_ACK in %0d, SNP_SHARED answered S in %0d"},
+                 NumSets, written_back, before_write_back, entry_met, ack_during_read, after_ack, shared_answers));
+  if (written_back == 0) fail("setup: no victim of the sweep was written back");
+  if (entry_met == 0) fail("setup: no snoop met a victim between its WR_BACK and its WB_ACK");
+  if (ack_during_read == 0) fail("setup: no WB_ACK arrived between the snoop of its line and the snoop data beat");
+  finish_test();
+endtask
+
 // Each test runs in a process of its own. Inlined into one process, the tests made a single
 // generated function that took the C++ compiler most of the build.
 int unsigned plain_selected = 0;
@@ -1786,6 +1925,7 @@ int unsigned plain_selected = 0;
 `ADL_PLAIN_TEST(30, test_reset_lost_data())
 `ADL_PLAIN_TEST(31, test_load_vs_pressure_drain())
 `ADL_PLAIN_TEST(32, test_wait_pool_full())
+`ADL_PLAIN_TEST(33, test_snoop_vs_victim())
 
 task automatic run_test(string name);
   case (name)
@@ -1821,6 +1961,7 @@ task automatic run_test(string name);
     "reset_lost_data": plain_selected = 30;
     "load_vs_pressure_drain": plain_selected = 31;
     "wait_pool_full": plain_selected = 32;
+    "snoop_vs_victim": plain_selected = 33;
     default: begin
       bit found;
       run_tx_test(name, found);
