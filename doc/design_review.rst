@@ -142,7 +142,7 @@ the unit testbenches (``tb_<unit>``) whose checks cover the case. It says
      - Synthesis runs early. Layout runs at full size if the machine allows,
        otherwise on a reduced configuration from the same configuration
        struct and constraints, named in the README.
-     - ``make synth`` (110,977 and 120,299 cells), ``make pnr`` (not
+     - ``make synth`` (127,108 and 139,148 cells), ``make pnr`` (not
        run yet)
 
 DR10 also fixed the reading of the target. "SRAM macro enables per access" is

@@ -36,7 +36,8 @@ The specification is in [doc/](doc/index.rst), and the port-level contract is
 - Plain loads and stores end to end, with a load-to-use of 3 cycles on a hit
   and one load plus one store per cycle on hit streams.
 - 8-entry merging store buffer of 16-byte rows with store-to-load forwarding,
-  lazy drain and a drain pipe with read-modify-write.
+  lazy drain and a drain pipe with read-modify-write. A load that hits in its
+  first compare cycle is answered at most 5 cycles later under drain pressure.
 - Tag-first access: one tag read per set, then exactly one data way. A row
   buffer serves repeated reads of one row without a macro enable.
 - Hit under miss, 8 MSHRs with secondary-miss merging, a 32-entry load-wait
@@ -45,14 +46,23 @@ The specification is in [doc/](doc/index.rst), and the port-level contract is
   of their line, fill errors answered with error and acknowledged.
 - MESI snoops at one per cycle, answered from the line or from a write-back
   entry, SNP_RSP normally 3 cycles after acceptance.
-- Credited fabric channels with link-ready after reset, and snoop credits
-  held back when a fill or drain starves for the snoop tag copy.
-- FENCE. BEGIN, COMMIT and ABORT answer ERROR in this release.
-- APB3 registers with PSLVERR: identification, build, fill-error status and
-  counters for loads, stores, macro enables, MSHR occupancy and cycles. The C
-  header is checked against the RTL by the register unit test.
-- adl-base and adl-sig builds from one configuration struct. The adl-sig
-  signature is built but not yet written, because transactions are not.
+- Credited fabric channels with link-ready after reset. REQ and DAT out leave
+  from registers and every credit output comes from a flop, so no output port
+  follows an input port in the same cycle.
+- Best-effort transactions: flat nesting to depth 7, read and write sets as
+  R and W bits beside the tags, a two-cycle commit that touches no macro,
+  abort in one edge with six causes, requester-wins conflicts checked in the
+  snoop pipe, clean copies (WR_CLEAN) before the first speculative store to a
+  dirty line, victim choice around R and W lines with capacity aborts.
+- adl-sig: a 2,048-bit read-set signature in four H3-hashed banks, so that R
+  lines may leave the cache without an abort.
+- R/W flops and the signature on a gated clock, running only around
+  transactions.
+- APB3 registers with PSLVERR: identification, build, transaction status,
+  last abort cause, code and line, a saturating counter per abort cause,
+  commits, fill-error status and counters for loads, stores, macro enables,
+  MSHR occupancy and cycles. The C header is checked against the RTL by the
+  register unit test.
 
 ## Tests
 
@@ -69,7 +79,7 @@ make test
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make elab` | Yosys elaboration checks on each build |
 | `make test` | unit and top-level tests, directed and random, with the measured figures |
-| `make model` | Rumur model of the fabric protocol (outside CI) |
+| `make model` | Rumur models of the fabric protocol, transactions and pipelines (outside CI) |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
 | `make coverage` | line, branch and cover-point coverage of the top-level tests |
@@ -83,48 +93,64 @@ make test
 | Load-to-use on a hit | 3 cycles | 3 cycles | `make test` |
 | Hit throughput, in-place stream | 1 load + 1 store per cycle | 1.00 + 1.00 | `make test` |
 | Hit throughput, copy stream | 1 load + 1 store per cycle | 1.00 + 1.00 | `make test` |
-| Hit throughput, random stream | 1 load + 1 store per cycle | 0.71 + 0.89, missed | `make test` |
-| MSHRs busy, streaming misses, 40-cycle L2 | at least 7 | 7.84 (6.40 from request to fill) | `make test` |
+| Hit throughput, random stream | 1 load + 1 store per cycle | 0.74 + 0.86, missed | `make test` |
+| MSHRs busy, streaming misses, 40-cycle L2 | at least 7 | 7.69 | `make test` |
 | SNP_RSP after snoop acceptance | at most 8 cycles | checked on every snoop | `make test` |
-| Data-macro enables per access, random transactional mix | at most 1.3 | not measured (needs transactions) | `make test` |
-| Gated logic idle | at least 95% of non-transactional cycles | not measured | `make test` |
-| Commit after drain | 2 cycles | not measured | `make test` |
-| Conflicting snoop: abort report, SNP_RSP | 4 cycles, 8 cycles | not measured | `make test`, `make formal` |
+| Commit after drain, write sets of 1 to 64 lines | 2 cycles | 2 cycles | `make test` |
+| Conflicting snoop to abort report | at most 4 cycles | 3 cycles | `make test` |
+| Conflicting snoop to SNP_RSP | at most 8 cycles | 3 cycles | `make test` |
+| Data-macro enables per access, random transactional mix | at most 1.3 | 1.16 (tag enables 1.06) | `make test` |
+| Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.6% | `make test` |
+| Signature false positives, 1,000 snoops to unread lines after 208 R-line evictions | reported | 1.3% (estimate 1.24%) | `make test` |
 | Clock, both builds, before placement | 400 MHz | met, see below | `make synth` |
 | Clock, both builds, after layout | 400 MHz | not run | `make pnr` |
 
-Synthesis (`make synth`, before placement, data pins only):
+Synthesis (`make synth`, before placement, data pins only). The same run
+checks that no output port is reached from an input port through logic alone
+(806 input ports checked, no path found in either build).
 
 | Build | Cells | Flops | Macros | Setup WNS, slow corner | Setup WNS, fast corner |
 | --- | --- | --- | --- | --- | --- |
-| adl-base | 110,977 | 12,232 | 10 | +674.4 ps | +1301.9 ps |
-| adl-sig | 120,299 | 14,280 | 10 | +609.3 ps | +1304.2 ps |
+| adl-base | 127,108 | 13,820 | 10 | +711.6 ps | +1392.3 ps |
+| adl-sig | 139,148 | 15,868 | 10 | +425.9 ps | +1348.4 ps |
 
 Both builds are above the 40,000 cells at which layout runs whole, so
 `make pnr` lays out the design unit by unit from the same configuration and
 constraints. It has not been run for this release.
 
+Protocol models (`make model MODEL_THREADS=2`, outside CI):
+
+| Model | States | Result |
+| --- | --- | --- |
+| Fabric, two caches, two lines | 1,364,176 | no error |
+| Transactions, two lines, no liveness | 589,886 | no error |
+| Transactions, one line, with liveness | 10,596 | no error |
+| Pipelines, cycle by cycle | 293,339 | no error |
+| Transactions and pipelines as first specified | | fail as expected, each failure is now a rule |
+
 ## Known issues
 
-- Transactions are not built. BEGIN, COMMIT and ABORT answer ERROR,
-  `abort_valid_o` stays low and `irq_i` has no effect. The signature is never
-  written, the gated R/W clock stays off outside reset, and the transaction
-  registers read 0.
-- The targets that need transactions (data-macro enables over the
-  transactional mix, gated logic idle, commit time, conflicting-snoop abort)
-  are not measured. On the random hit stream the data-macro figure is 1.49
-  enables per access and the tag figure 1.00, which is a plain stream and not
-  the target's mix.
-- The random hit stream misses the hit throughput target: 0.71 loads and
-  0.89 stores per cycle against 1 + 1 (`make test`). Random rows make loads
+- The random hit stream misses the hit throughput target: 0.74 loads and
+  0.86 stores per cycle against 1 + 1 (`make test`). Random rows make loads
   and drains collide on one way's single-port macro, and the row buffer
   rarely helps.
 - `make pnr` and the gate-level simulation from unknown state have not been
   run.
-- The test `reset_lost_data` fails and is listed as known: after a reset
-  between a SNP_RSP and its data beat it counts 11 lines as lost where it
-  expects 2. Whether the block or the testbench's count is wrong is not yet
-  settled.
-- Coverage is measured by `make coverage` (97.1% of lines and 96.5% of
-  branches over the top-level tests) but is not yet in CI, because the cover
-  points of the verification plan are not yet in the RTL.
+- `make coverage` was not run on this release. Its last figures (97.1% of
+  lines, 96.5% of branches) are from the plain path before transactions.
+- Loads waiting for a fill are answered from the load-wait pool lowest index
+  first, not oldest first.
+- The load replay bound of 5 cycles holds under drain pressure only. Snoop
+  and fill traffic on the load's way is outside it.
+- The miss unit's progress proof is bounded (depth 28), not unbounded, and
+  the full two-line transaction model is cut down to the configurations
+  above, because the complete one did not finish.
+- Three cases of the verification plan have no test yet: `reset_mid_traffic`,
+  `snoop_vs_load_hit` at the top level (the unit testbench has it), and the
+  second run of the clean-copy counterexample of the protocol model (snoop
+  data taken ahead of the WR_CLEAN).
+- The mutants drawn for the transactional units hit none of the `adl_tag`
+  lines that set or clear R and W.
+- `make test` takes about 15 minutes on 8 cores, because the testbench is
+  built unoptimized (an optimized build takes over 30 minutes) and each of
+  the 32 random tests runs 100,000 cycles on both builds.
