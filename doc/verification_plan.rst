@@ -102,8 +102,7 @@ Plain path
      - Reset with every channel busy, at many points. No response after
        reset for a request before it. Traffic resumes cleanly.
      -
-     - no test yet. ``random_reset`` and ``random_tx_reset`` reset under
-       random traffic.
+     - exists
    * - ``reset_lost_data``
      - Reset after an SNP_RSP that announced data and after a WR_BACK, both
        with their data beats held by credits. Both lines are lost, and loads

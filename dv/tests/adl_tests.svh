@@ -1887,6 +1887,150 @@ task automatic test_snoop_vs_victim();
   finish_test();
 endtask
 
+// a reset at a different cycle of a busy phase in each trial, then a short burst that must complete
+task automatic test_reset_mid_traffic();
+  localparam int BusyReq = 0;
+  localparam int BusyFill = 1;
+  localparam int BusyData = 2;
+  localparam int BusySnoop = 3;
+  localparam int BusyRsp = 4;
+  line_t pool[$];
+  line_t burst_lines[$];
+  string names[5];
+  int busy_at_reset[5];
+  int valid_at_reset[5];
+  bit busy[5];
+  bit valid[5];
+  int unsigned trials;
+  int unsigned offset;
+  bit offsets[int unsigned];
+  longint unsigned start;
+  longint unsigned loads;
+  longint unsigned stores;
+  longint unsigned answered;
+  longint unsigned lost;
+  int unsigned burst_loads;
+  int unsigned burst_stores;
+  int unsigned quiet;
+  names = '{"REQ", "DAT in", "DAT out", "SNP", "RSP"};
+  for (int c = 0; c < 5; c++) begin
+    busy_at_reset[c] = 0;
+    valid_at_reset[c] = 0;
+  end
+  for (int set = 0; set < 3; set++) begin
+    for (int tag = 0; tag < 12; tag++) pool.push_back(set_line(40 + 7 * set, tag));
+  end
+  for (int k = 0; k < 4; k++) burst_lines.push_back(set_line(60 + k, 3));
+  trials = 48;
+  void'($value$plusargs("trials=%d", trials));
+  u_peer0.evict_permille = 0;
+  u_peer1.evict_permille = 0;
+  u_home.fill_error_permille = 0;
+  lost = u_home.lost_at_reset;
+  apply_reset(4);
+
+  for (int trial = 0; trial < int'(trials); trial++) begin
+    // knobs of the trial
+    u_home.credit_hold_permille = (trial % 3 == 0) ? 0 : urange(100, 500);
+    u_home.miss_latency_min = urange(4, 20);
+    u_home.miss_latency_max = u_home.miss_latency_min + urange(0, 40);
+    u_home.ack_delay = (trial % 2 == 0) ? urange(10, 60) : 0;
+
+    // dirty lines in every set, so misses during the busy phase need write-backs
+    for (int k = 0; k < 24; k++) u_core.store(dw_at(pool[(k * 5 + trial) % pool.size()], k % 8), 8'hff);
+    u_core.control(CtrlFence);
+    wait_idle();
+
+    // busy phase: queues kept full, peers snooping the same lines
+    restart_peers(pool, urange(60, 150));
+    offset = 16 + 9 * trial + urange(0, 8);
+    offsets[offset] = 1'b1;
+    start = cycle;
+    while (cycle - start < 64'(offset)) begin
+      while (u_core.load_queue.size() + u_core.store_queue.size() < 32) begin
+        if (chance(450)) u_core.load(dw_at(pool[urange(0, pool.size() - 1)], urange(0, 7)), random_be());
+        else u_core.store(dw_at(pool[urange(0, pool.size() - 1)], urange(0, 7)), random_be());
+      end
+      @(posedge clk);
+    end
+
+    // the sample is taken in the cycle in which rst_n falls, before it falls
+    fork
+      apply_reset(urange(1, 4));
+      begin
+        @(posedge clk);
+        #2;
+        valid[BusyReq] = req_valid;
+        valid[BusyFill] = fill_valid;
+        valid[BusyData] = dat_valid;
+        valid[BusySnoop] = snp_valid;
+        valid[BusyRsp] = rsp_valid;
+        busy = valid;
+        if (u_home.fill_queue.size() != 0) busy[BusyFill] = 1'b1;
+        if (u_home.snoop_queue.size() != 0) busy[BusySnoop] = 1'b1;
+        if (u_home.reads_in_flight != 0) busy[BusyReq] = 1'b1;
+        if (u_home.snoops_unanswered() != 0) busy[BusyRsp] = 1'b1;
+        for (int s = 0; s < 2 ** SnoopIdWidth; s++) begin
+          if (u_home.snoops[s].valid && u_home.snoops[s].answered && u_home.snoops[s].data_due) busy[BusyData] = 1'b1;
+        end
+        for (int w = 0; w < 2 ** TxnIdWidth; w++) begin
+          if (u_home.write_backs[w].requested) busy[BusyReq] = 1'b1;
+          if (u_home.write_backs[w].requested && !u_home.write_backs[w].has_data) busy[BusyData] = 1'b1;
+        end
+        for (int c = 0; c < 5; c++) begin
+          if (busy[c]) busy_at_reset[c]++;
+          if (valid[c]) valid_at_reset[c]++;
+        end
+      end
+    join
+    restart_peers(pool, 40);
+
+    // burst after the reset, answered from the model
+    loads = u_core.loads_accepted;
+    stores = u_core.stores_accepted;
+    answered = u_core.loads_answered;
+    // accesses queued or presented in the core at the reset go out after it, ahead of the burst
+    burst_loads = u_core.load_queue.size() + (u_core.load_presented ? 1 : 0);
+    burst_stores = u_core.store_queue.size() + (u_core.store_presented ? 1 : 0);
+    for (int k = 0; k < 12; k++) begin
+      if (k % 3 == 2) begin
+        u_core.load(dw_at(burst_lines[k % 4], k % 8));
+        burst_loads++;
+      end else begin
+        u_core.store(dw_at(burst_lines[k % 4], k % 8), random_be());
+        burst_stores++;
+      end
+      u_core.load(dw_at(pool[urange(0, pool.size() - 1)], urange(0, 7)));
+      burst_loads++;
+    end
+    u_core.control(CtrlFence);
+    quiet = 0;
+    while (!u_core.idle()) begin
+      if (quiet++ > 3000) fail($sformatf("trial %0d: the burst after the reset did not complete", trial));
+      @(posedge clk);
+    end
+    if (u_core.loads_accepted - loads != 64'(burst_loads) || u_core.stores_accepted - stores != 64'(burst_stores) ||
+        u_core.loads_answered - answered != 64'(burst_loads)) begin
+      fail($sformatf("trial %0d: burst of %0d loads and %0d stores ended with %0d accepted, %0d answered and %0d stores",
+                     trial, burst_loads, burst_stores, u_core.loads_accepted - loads, u_core.loads_answered - answered,
+                     u_core.stores_accepted - stores));
+    end
+    u_peer0.op_permille = 0;
+    u_peer1.op_permille = 0;
+    wait_idle();
+  end
+
+  info($sformatf("%0d resets at %0d different offsets, %0d lines lost newer data", trials, offsets.num(),
+                 u_home.lost_at_reset - lost));
+  for (int c = 0; c < 5; c++) begin
+    info($sformatf("%s busy at %0d resets, valid in the reset cycle at %0d", names[c], busy_at_reset[c], valid_at_reset[c]));
+    if (busy_at_reset[c] == 0) fail($sformatf("setup: %s was never busy at a reset", names[c]));
+    if (valid_at_reset[c] == 0) fail($sformatf("setup: %s was never valid in a reset cycle", names[c]));
+  end
+  if (offsets.num() < 40) fail($sformatf("setup: only %0d different reset offsets", offsets.num()));
+  finish_test();
+endtask
+
 // Each test runs in a process of its own. Inlined into one process, the tests made a single
 // generated function that took the C++ compiler most of the build.
 int unsigned plain_selected = 0;
@@ -1926,6 +2070,7 @@ int unsigned plain_selected = 0;
 `ADL_PLAIN_TEST(31, test_load_vs_pressure_drain())
 `ADL_PLAIN_TEST(32, test_wait_pool_full())
 `ADL_PLAIN_TEST(33, test_snoop_vs_victim())
+`ADL_PLAIN_TEST(34, test_reset_mid_traffic())
 
 task automatic run_test(string name);
   case (name)
@@ -1962,6 +2107,7 @@ task automatic run_test(string name);
     "load_vs_pressure_drain": plain_selected = 31;
     "wait_pool_full": plain_selected = 32;
     "snoop_vs_victim": plain_selected = 33;
+    "reset_mid_traffic": plain_selected = 34;
     default: begin
       bit found;
       run_tx_test(name, found);
