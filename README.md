@@ -145,10 +145,10 @@ Protocol models (`make model MODEL_THREADS=2`, outside CI):
 - The miss unit's progress proof is bounded (depth 28), not unbounded, and
   the full two-line transaction model is cut down to the configurations
   above, because the complete one did not finish.
-- Three cases of the verification plan have no test yet: `reset_mid_traffic`,
-  `snoop_vs_load_hit` at the top level (the unit testbench has it), and the
-  second run of the clean-copy counterexample of the protocol model (snoop
-  data taken ahead of the WR_CLEAN).
+- Two cases of the verification plan have no test yet: `snoop_vs_load_hit`
+  at the top level (the unit testbench has it), and the second run of the
+  clean-copy counterexample of the protocol model (snoop data taken ahead of
+  the WR_CLEAN).
 - The mutants drawn for the transactional units hit none of the `adl_tag`
   lines that set or clear R and W.
 - `make test` takes about 15 minutes on 8 cores, because the testbench is
