@@ -899,19 +899,13 @@ m53 cover the transactional logic and were drawn unit by unit from
 build. The draw hit the gang invalidate and the conflict check, but none of
 the ``adl_tag`` lines that set and clear the R and W bits.
 
-.. list-table:: Mutant results (``run.sh`` on the rows named, as called by ``make mutants``)
+.. list-table:: Mutant results (``make mutants``, all 47 rows)
    :header-rows: 1
    :widths: 30 30 40
 
    * - Rows
      - Tests
      - Result
-   * - m31 to m53
-     - ``tb_txc``, ``tb_tag``, ``tb_snoop``, ``tb_sig``, ``tb_regs``
-     - 23 killed
-   * - m01 to m30 without m10
-     - unit testbenches
-     - 22 killed, m25 survived (waived)
-   * - m10
-     - ``random_plain``
-     - not run here, because it needs the top-level build
+   * - m01 to m53 (47 rows)
+     - unit testbenches, ``random_plain`` for m10
+     - 46 killed, m25 survived (waived), none without a verdict

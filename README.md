@@ -151,6 +151,7 @@ Protocol models (`make model MODEL_THREADS=2`, outside CI):
   the WR_CLEAN).
 - The mutants drawn for the transactional units hit none of the `adl_tag`
   lines that set or clear R and W.
-- `make test` takes about 15 minutes on 8 cores, because the testbench is
-  built unoptimized (an optimized build takes over 30 minutes) and each of
-  the 32 random tests runs 100,000 cycles on both builds.
+- `make test` took 26 minutes in the last local CI run on 8 cores (with
+  synthesis running beside it), above the ten minutes aimed at, because the
+  testbench is built unoptimized (an optimized build takes over 30 minutes)
+  and each of the 32 random tests runs 100,000 cycles on both builds.
