@@ -118,6 +118,12 @@ Both builds are above the 40,000 cells at which layout runs whole, so
 `make pnr` lays out the design unit by unit from the same configuration and
 constraints. It has not been run for this release.
 
+`make formal` proves the snoop response bound, the MSHR fill accounting, tag
+uniqueness, the drain-busy equivalence and the transaction controller's
+properties unbounded, and the miss unit's progress to depth 28. `make
+mutants` runs 47 deliberate one-line RTL faults: 46 are killed and one is
+waived as equivalent, with its proof in `make formal`.
+
 Protocol models (`make model MODEL_THREADS=2`, outside CI):
 
 | Model | States | Result |
