@@ -219,16 +219,20 @@ module adl_miss_fill
 
   // a way whose line has an unacknowledged clean copy is not a victim, because a second
   // write-back entry of the line and a clean acknowledge to a new line must not happen
-  logic [NumWays-1:0] choose_copy;
-
-  always_comb begin
-    choose_copy = '0;
+  function automatic logic [NumWays-1:0] copy_ways(input logic [SetWidth-1:0] set);
+    logic [NumWays-1:0] ways;
+    ways = '0;
     for (int k = 0; k < WbNum; k++) begin
-      if (wb_copy_pending_i[k] && (line_set(wb_line_i[k]) == choose_set)) begin
-        choose_copy[wb_copy_way_i[k]] = 1'b1;
+      if (wb_copy_pending_i[k] && (line_set(wb_line_i[k]) == set)) begin
+        ways[wb_copy_way_i[k]] = 1'b1;
       end
     end
-  end
+    return ways;
+  endfunction
+
+  logic [NumWays-1:0] choose_copy;
+
+  assign choose_copy = copy_ways(choose_set);
 
   adl_miss_victim #(
       .Cfg(Cfg)
@@ -295,13 +299,9 @@ module adl_miss_fill
         victim_others[mshr_rsv_way_i[m]] = 1'b1;
       end
     end
-    victim_copy = '0;
-    for (int k = 0; k < WbNum; k++) begin
-      if (wb_copy_pending_i[k] && (line_set(wb_line_i[k]) == victim_set)) begin
-        victim_copy[wb_copy_way_i[k]] = 1'b1;
-      end
-    end
   end
+
+  assign victim_copy = copy_ways(victim_set);
 
   // The state is judged in the invalidate cycle, so a drain write that lands
   // just before it turns the victim dirty and one in the same cycle is cancelled.
