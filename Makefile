@@ -4,7 +4,7 @@ SHELL := /bin/bash
 
 TOP := adl_l1
 BUILDS := base sig
-NPROC := $(shell nproc)
+NPROC ?= $(shell nproc)
 BUILD_JOBS := $(shell n=$$(( $(NPROC) / 2 )); echo $$(( n > 0 ? n : 1 )))
 
 FLOW_HOME ?= /opt/orfs/flow
@@ -104,7 +104,7 @@ TB_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 build/tb/%/Vtb_top: $(RTL_SOURCES) $(TB_SOURCES)
 	@mkdir -p build/tb/$*
 	@echo "build: tb_top, $* build"
-	@verilator --binary --timing --assert -j 0 $(TB_OPT) --top-module tb_top -f rtl/adl_$*.f -f dv/tb/tb.f \
+	@verilator --binary --timing --assert -j $(NPROC) $(TB_OPT) --top-module tb_top -f rtl/adl_$*.f -f dv/tb/tb.f \
 	  -GSigBuild=$(if $(filter sig,$*),1,0) -Mdir build/tb/$* > build/tb/$*.log 2>&1 \
 	  || { rm -f $@; tail -40 build/tb/$*.log; echo "build: tb_top $* build FAILED (log: build/tb/$*.log)"; exit 1; }
 
@@ -115,7 +115,7 @@ build/unit/%/stamp: $(RTL_SOURCES) $$(wildcard dv/unit/$$*/*)
 	@rm -f $@
 	@extra=dv/unit/$*/tb_$*.sv; \
 	sed -e 's|//.*||' dv/unit/$*/files.f | grep -qx "$$extra" && extra=; \
-	verilator --binary --timing --assert -j 0 --top-module tb_$* -f dv/unit/$*/files.f \
+	verilator --binary --timing --assert -j $(NPROC) --top-module tb_$* -f dv/unit/$*/files.f \
 	  $$extra -Mdir build/unit/$* > build/unit/$*.log 2>&1 \
 	  || { rm -f build/unit/$*/Vtb_$*; tail -40 build/unit/$*.log; \
 	       echo "build: tb_$* FAILED (log: build/unit/$*.log)"; exit 1; }
@@ -305,7 +305,7 @@ coverage:
 	@rm -rf build/cov/data build/cov/below; mkdir -p build/cov/data
 	@for build in $(BUILDS); do \
 	  echo "coverage: building the $$build build"; \
-	  verilator --binary --timing --assert -j 0 $(TB_OPT) --coverage-line --coverage-user --top-module tb_top \
+	  verilator --binary --timing --assert -j $(NPROC) $(TB_OPT) --coverage-line --coverage-user --top-module tb_top \
 	    -f rtl/adl_$$build.f -f dv/tb/tb.f -GSigBuild=$$([ $$build = sig ] && echo 1 || echo 0) \
 	    -Mdir build/cov/$$build > build/cov/$$build.log 2>&1 \
 	    || { tail -30 build/cov/$$build.log; echo "coverage: build FAILED"; exit 1; }; \
