@@ -185,10 +185,16 @@ Plain path
      -
      - exists
    * - ``snoop_vs_load_hit``
-     - A plain load in C0 and C1 while the snoop of its line is in S2.
+     - A plain load of an E or M line is issued from six cycles before to
+       eight cycles after the SNP_SHARED or SNP_INVAL of its line, which a
+       peer's read or write causes. The sweep places the load in C0 and in
+       C1 while the snoop is in S2. The reference model checks every value.
+       A hit must return the line before the snoop and a load fetched again
+       the line after the peer's write. Under SNP_INVAL a load whose C1 is
+       in or after S2 must miss, and both outcomes must occur. The numbers
+       of hits and of loads fetched again are printed.
      - 2nd review 2
-     - no test yet at the top level. ``tb_pipe`` has the snoop-kill case,
-       and ``tx_load_vs_inval`` sweeps a transactional load.
+     - exists
    * - ``snoop_vs_victim``
      - A snoop of a dirty victim during its copy and after its
        invalidation, and a WB_ACK while the snoop reads the entry.
@@ -294,13 +300,20 @@ Plain path
        lists the block as owner is read again.
      -
      - exists
-   * - Counterexample case 1
-     - Store during a clean copy. The first run of the case (WB_ACK
-       released, then eviction) is part of ``tx_late_wbclean_ack``. The
-       second run (snoop data taken ahead of the WR_CLEAN and the SNP_RSP)
-       has no test yet.
+   * - ``protocol_clean_copy_order``
+     - Second run of counterexample case 1. A WR_CLEAN is sent for a
+       transactional store, the transaction aborts, and a plain store B to
+       the line waits for the WB_ACK. A peer's RD_UNIQUE snoops the line, and
+       the home-node model takes the snoop data, then the WR_CLEAN while the
+       block is still listed as owner, then the SNP_RSP. The peer's fill
+       cannot hold B yet and is checked by the reference model. B must then
+       reach the line through its own RD_UNIQUE, and a later fill of the
+       other peer and the block's loads must return it. A second pass does
+       the same with a peer's RD_SHARED, after which the WB_ACK must leave
+       the line S. The first run of the case is part of
+       ``tx_late_wbclean_ack``.
      - 2nd review 1
-     - partly
+     - exists
 
 .. list-table:: Random and measurement tests of the plain path
    :header-rows: 1

@@ -120,6 +120,20 @@ module tb_home
     longint unsigned ready_at;
   } ack_out_t;
 
+  // a message of the ordered line, held until its turn
+  typedef enum int {
+    TakeSnoopResponse,
+    TakeSnoopData,
+    TakeWriteBack
+  } take_e;
+
+  typedef struct {
+    take_e        kind;
+    int unsigned  id;
+    adl_fab_rsp_t response;
+    line_data_t   data;
+  } held_t;
+
   typedef struct {
     line_t           line;
     adl_snp_op_e     op;
@@ -160,6 +174,16 @@ module tb_home
   line_t       peer_release_line = '0;
   bit          trace = 1'b0;
   int unsigned age_limit = 5000;
+
+  // With order_armed, the snoop responses, snoop data and write-backs of order_line are taken in
+  // the order of order_plan, one a cycle, each once it has arrived. The rest follow in arrival order.
+  bit          order_armed = 1'b0;
+  line_t       order_line = '0;
+  take_e       order_plan[$];
+  held_t       order_held[$];
+  take_e       order_taken[$];
+  bit          order_rsp_done[int];
+  bit          order_data_done[int];
 
   // directory and L2
   int unsigned hold[line_t][NumAgents];
@@ -316,6 +340,11 @@ module tb_home
       peer_snoop_queue[p].delete();
     end
     ack_queue.delete();
+    order_armed = 1'b0;
+    order_plan.delete();
+    order_held.delete();
+    order_rsp_done.delete();
+    order_data_done.delete();
     hold.delete();
     owned_grants.delete();
     write_backs_seen.delete();
@@ -374,7 +403,7 @@ module tb_home
 
   function automatic bit idle();
     bit quiet;
-    quiet = active_count() == 0 && requests.size() == 0 && ack_queue.size() == 0;
+    quiet = active_count() == 0 && requests.size() == 0 && ack_queue.size() == 0 && order_held.size() == 0;
     /*verilator unroll_disable*/
     for (int w = 0; w < 2 ** TxnIdWidth; w++) if (write_backs[w].requested) quiet = 1'b0;
     return quiet;
@@ -395,6 +424,8 @@ module tb_home
     info($sformatf("home: queued requests %0d snoops %0d fills %0d acks %0d, credits fill %0d ack %0d snoop %0d",
                    requests.size(), snoop_queue.size(), fill_queue.size(), ack_queue.size(), fill_credits,
                    ack_credits, snp_credits));
+    foreach (order_held[i]) info($sformatf("home: held %s id %0d of line %h", order_held[i].kind.name(),
+                                           order_held[i].id, order_line));
   endfunction
 
   function automatic int alloc_slot();
@@ -589,6 +620,11 @@ module tb_home
         fail($sformatf("SNP_RSP with snoop id %0d, which is not outstanding", response.id));
       end
       check_snoop_response(response);
+      if (order_armed && snoops[response.id].line == order_line) begin
+        order_held.push_back('{kind: TakeSnoopResponse, id: 32'(response.id), response: response, data: '0});
+      end else begin
+        apply_snoop_response(response, 1'b1);
+      end
     end
   endfunction
 
@@ -625,12 +661,83 @@ module tb_home
     snoop_log.push_back('{line: snoop.line, op: snoop.op, was_owner: snoop.was_owner, state: response.state,
                           data: response.data, sent: snoop.sent, answered: cycle, req_tx: snoop_tx[response.id]});
     tb_model_pkg::snoop_answered(snoop.note, latency);
-    set_hold(snoop.line, AgentDut, response.state == MesiS ? HoldShared : HoldNone);
-    tb_model_pkg::set_holder(snoop.line, AgentDut, response.state == MesiS ? HoldShared : HoldNone,
+  endfunction
+
+  // the directory follows the final state, and a snoop without data is complete
+  function automatic void apply_snoop_response(adl_fab_rsp_t response, bit complete);
+    line_t line;
+    line = snoops[response.id].line;
+    set_hold(line, AgentDut, response.state == MesiS ? HoldShared : HoldNone);
+    tb_model_pkg::set_holder(line, AgentDut, response.state == MesiS ? HoldShared : HoldNone,
                              $sformatf("SNP_RSP %s", response.state.name()));
-    if (!response.data) begin
+    if (complete && !response.data) begin
       snoops[response.id].valid = 1'b0;
-      snoop_answered(snoop.slot);
+      snoop_answered(snoops[response.id].slot);
+    end
+  endfunction
+
+  // Held messages of the ordered line. A snoop completes once both its SNP_RSP and its data
+  // beat have been taken, in whichever order.
+  function automatic void arm_order(line_t line, string plan[$]);
+    take_e kind;
+    order_plan.delete();
+    foreach (plan[i]) begin
+      kind = kind.first();
+      while (kind.name() != plan[i] && kind != kind.last()) kind = kind.next();
+      if (kind.name() != plan[i]) fail($sformatf("home node order plan names an unknown message %s", plan[i]));
+      order_plan.push_back(kind);
+    end
+    order_armed = 1'b1;
+    order_line = line;
+    order_taken.delete();
+    order_rsp_done.delete();
+    order_data_done.delete();
+  endfunction
+
+  function automatic void take_held(held_t item);
+    int id;
+    id = int'(item.id);
+    case (item.kind)
+      TakeWriteBack: take_write_back(item.id);
+      TakeSnoopResponse: begin
+        apply_snoop_response(item.response, 1'b0);
+        order_rsp_done[id] = 1'b1;
+      end
+      default: begin
+        tb_model_pkg::dut_data_out(snoops[id].line, item.data, "snoop data");
+        l2[snoops[id].line] = item.data;
+        dut_snoop_data++;
+        order_data_done[id] = 1'b1;
+      end
+    endcase
+    if (item.kind != TakeWriteBack && order_rsp_done.exists(id) &&
+        (!snoops[id].data_due || order_data_done.exists(id))) begin
+      order_rsp_done.delete(id);
+      order_data_done.delete(id);
+      snoops[id].valid = 1'b0;
+      snoop_answered(snoops[id].slot);
+    end
+    order_taken.push_back(item.kind);
+  endfunction
+
+  function automatic void take_in_order();
+    held_t item;
+    if (order_plan.size() == 0) begin
+      order_armed = 1'b0;
+      while (order_held.size() != 0) begin
+        item = order_held.pop_front();
+        take_held(item);
+      end
+      return;
+    end
+    foreach (order_held[i]) begin
+      if (order_held[i].kind == order_plan[0]) begin
+        item = order_held[i];
+        order_held.delete(i);
+        void'(order_plan.pop_front());
+        take_held(item);
+        return;
+      end
     end
   endfunction
 
@@ -641,16 +748,24 @@ module tb_home
       end
       write_backs[beat.id].has_data = 1'b1;
       write_backs[beat.id].data = beat.data;
-      take_write_back(32'(beat.id));
+      if (order_armed && write_backs[beat.id].line == order_line) begin
+        order_held.push_back('{kind: TakeWriteBack, id: 32'(beat.id), response: '0, data: beat.data});
+      end else begin
+        take_write_back(32'(beat.id));
+      end
     end else begin
       if (!snoops[beat.id].valid || !snoops[beat.id].answered || !snoops[beat.id].data_due) begin
         fail($sformatf("snoop data with snoop id %0d and no SNP_RSP announcing it", beat.id));
       end
-      tb_model_pkg::dut_data_out(snoops[beat.id].line, beat.data, "snoop data");
-      l2[snoops[beat.id].line] = beat.data;
-      dut_snoop_data++;
-      snoops[beat.id].valid = 1'b0;
-      snoop_answered(snoops[beat.id].slot);
+      if (order_armed && snoops[beat.id].line == order_line) begin
+        order_held.push_back('{kind: TakeSnoopData, id: 32'(beat.id), response: '0, data: beat.data});
+      end else begin
+        tb_model_pkg::dut_data_out(snoops[beat.id].line, beat.data, "snoop data");
+        l2[snoops[beat.id].line] = beat.data;
+        dut_snoop_data++;
+        snoops[beat.id].valid = 1'b0;
+        snoop_answered(snoops[beat.id].slot);
+      end
     end
   endfunction
 
@@ -1016,6 +1131,8 @@ module tb_home
       for (int s = 0; s < NumSnoopIds; s++) begin
         if (snoops[s].valid && !snoops[s].answered && rsp_avail == 0) snoops[s].starved = 1'b1;
       end
+
+      if (order_armed) take_in_order();
 
       // lines of aborted transactions
       while (tb_model_pkg::abort_lines.size() != 0) check_after_abort(tb_model_pkg::abort_lines.pop_front());

@@ -408,6 +408,7 @@ module tb_top
   `include "adl_tx_tests.svh"
   `include "adl_reg_tests.svh"
   `include "adl_tests.svh"
+  `include "adl_plan_tests.svh"
 
   initial begin
     longint unsigned seed;

@@ -2108,6 +2108,8 @@ task automatic run_test(string name);
     "wait_pool_full": plain_selected = 32;
     "snoop_vs_victim": plain_selected = 33;
     "reset_mid_traffic": plain_selected = 34;
+    "snoop_vs_load_hit": plain_selected = 35;
+    "protocol_clean_copy_order": plain_selected = 36;
     default: begin
       bit found;
       run_tx_test(name, found);
