@@ -1,6 +1,4 @@
-// A plain load of an E or M line is issued from six cycles before to eight cycles after the
-// snoop of its line, so that it passes C0 and C1 while the snoop is in S2. SNP_SHARED comes
-// from a peer's read and SNP_INVAL from a peer's write.
+// plain load against the snoop of its line
 task automatic test_snoop_vs_load_hit();
   line_t x;
   line_data_t values[$];
@@ -45,7 +43,7 @@ task automatic test_snoop_vs_load_hit();
         if (u_home.holder(x, AgentDut) != HoldOwned) fail($sformatf("%s: setup: the core does not own the line", what));
         old_dw = values[0][64+:64];
 
-        // the peer's request waits at the home node, then the snoop and the load go at set cycles
+        // snoop and load at set cycles
         start = cycle;
         reads = u_home.reads_of(x);
         u_home.hold_snoops = 1'b1;
@@ -76,7 +74,7 @@ task automatic test_snoop_vs_load_hit();
         c0_vs_s0 = longint'(u_core.load_log[load].accepted) - longint'(seen_snoops[snoop].at);
         if (u_core.load_log[load].error) fail($sformatf("%s: the load was answered with error", what));
 
-        // a hit reads the line before the snoop, a refetch is served after the peer's write
+        // hit before the snoop, refetch after the peer's write
         if (refetched && u_core.load_log[load].data != new_dw) begin
           fail($sformatf("%s: the load was fetched again but returned %h, not %h", what, u_core.load_log[load].data,
                          new_dw));
@@ -88,10 +86,10 @@ task automatic test_snoop_vs_load_hit();
           fail($sformatf("%s: a load accepted after the SNP_RSP gave up the line still hit", what));
         end
 
-        // C1 one cycle after C0, S2 two cycles after acceptance of the snoop
+        // C1 follows C0 by one cycle and S2 follows the snoop's acceptance by two
         if (inval != 0 && !refetched && c0_vs_s0 >= 1) begin
-          fail($sformatf("%s: the load had C1 %0d cycles after the S2 cycle of the snoop and still hit", what,
-                         c0_vs_s0 - 1));
+          fail($sformatf("%s: the load reached C1 in or after the S2 cycle of the snoop (C0 at S0+%0d) and still hit",
+                         what, c0_vs_s0));
         end
         place = "";
         if (c0_vs_s0 == 1) begin
@@ -135,11 +133,8 @@ task automatic test_snoop_vs_load_hit();
   finish_test();
 endtask
 
-// Counterexample case 1, second run. A WR_CLEAN is sent for a transactional store, the
-// transaction aborts and a plain store of B waits for the WB_ACK. A peer's read then snoops the
-// line, and the home node takes the snoop data, then the clean copy while the core is still
-// listed as owner, then the SNP_RSP. The peer's RD_UNIQUE is served with the line before B,
-// because B is not in the line yet. B must then reach the core's line and a later peer read.
+// Counterexample case 1, second run. Store B still waits for the WB_ACK when the peer's
+// request is served, so B is looked for in a later fill of the other peer.
 task automatic test_protocol_clean_copy_order();
   line_t x;
   line_data_t dirty_values[$];
@@ -228,7 +223,7 @@ task automatic test_protocol_clean_copy_order();
     else carried = "neither the line before B nor B";
     info($sformatf("%s: the peer's fill carried %s in the bytes of store B", what, carried));
 
-    // a later fill of the other peer and a load of the core return B
+    // later fill and core load
     expected = golden_line(x);
     peer_sees(1, x, expected, what);
     copy = peer_copy(1, x, held);
