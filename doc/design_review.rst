@@ -180,7 +180,9 @@ rule is now part of `Interface <interface.rst>`__ or `Microarchitecture
        and WB_ACK).
      - built
      - ``tx_late_wbclean_ack`` (plain store behind the late WB_ACK leaves by
-       WR_BACK with its data, an S line stays S)
+       WR_BACK with its data, an S line stays S),
+       ``protocol_clean_copy_order`` (the home node takes the snoop data,
+       then the WR_CLEAN, then the SNP_RSP)
    * - 2
      - A transactional load in C0 meets an invalidating snoop in S1. The
        snoop does not see it, the load hits in C1 as the line is invalidated
@@ -191,7 +193,9 @@ rule is now part of `Interface <interface.rst>`__ or `Microarchitecture
        applies to every load (Microarchitecture, section Load pipeline).
      - built
      - ``tb_pipe`` snoop-kill case, ``tx_load_vs_inval`` (load from four
-       cycles before to four after the snoop, including C0 against S1)
+       cycles before to four after the snoop, including C0 against S1),
+       ``snoop_vs_load_hit`` (plain load from six cycles before to eight
+       after the snoop)
    * - 3
      - In adl-sig a read-set line leaves the cache by WR_BACK or silently,
        and a later SNP_SHARED is answered invalid. The directory drops the
