@@ -10,6 +10,15 @@ lines never are. Of the operators in OPERATORS that apply to a line, in
 list order, row n takes number n modulo their count, and it changes the
 first match only. Rows already in the table are kept and their lines are
 not drawn again, so a later draw only adds rows.
+
+A draw can be held to line ranges, given one by one (--region
+FILE:FIRST-LAST) or as a named set from REGIONS (--regions NAME). Inside a
+range, assignments in always blocks outside reset branches also count as
+datapath lines, so that next-state logic written procedurally can be drawn,
+and the further lines of a condition or assignment take its class. When the
+ranges hold fewer control lines than half the count, every one of them is
+drawn and datapath lines make up the rest. A range can name the test for
+its rows (FILE:FIRST-LAST=TEST), which takes precedence over --test.
 """
 
 import argparse
@@ -58,6 +67,31 @@ def substitute(pattern, replacement):
     return apply
 
 
+# line ranges by name, with the line numbers of the tree they were drawn from
+REGIONS = {
+    "tx": (
+        # r and w clear, fill and set
+        "rtl/adl_tag.sv:291-301",
+        # r bit of a fill install
+        "rtl/adl_miss_fill.sv:419-420",
+        # gang clear and gang invalidate
+        "rtl/adl_txc.sv:289-290",
+        # signature insert, probe and clear
+        "rtl/adl_sig.sv:46-67",
+        "rtl/adl_miss_fill.sv:345-346",
+        "rtl/adl_snoop.sv:253-253",
+        # commit masking of the snoop outcome
+        "rtl/adl_snoop.sv:264-269",
+        "rtl/adl_snoop.sv:276-276",
+        "rtl/adl_snoop.sv:288-288",
+        # capacity and error aborts
+        "rtl/adl_miss_fill.sv:371-371",
+        "rtl/adl_miss_fill.sv:422-426",
+        "rtl/adl_miss_fill.sv:501-520",
+        "rtl/adl_txc.sv:113-113",
+    ),
+}
+
 # fixed operator list, in order
 OPERATORS = (
     ("eq_to_ne", substitute(r" == ", " != ")),
@@ -81,26 +115,50 @@ SKIP = re.compile(r"^\s*(//|`)|\b(assert|assume|cover|property|sequence|\$error|
                   r"\$display|localparam|parameter|typedef|input|output|logic|initial)\b|##|\|->|\|=>")
 
 
-def candidates(path, relative):
+PROCEDURAL = re.compile(r"^\s*[\w\[\]\.]+\s*<?=\s*[^=]")
+
+
+def candidates(path, relative, extended=False):
     """Yield (class, line number, text) for the lines of one file."""
     depth = 0
     inside = False
+    reset_level = None
+    continued = None
+    balance = 0
     for number, text in enumerate(path.read_text().splitlines(), start=1):
         code = text.split("//")[0]
         if re.search(r"\balways_(ff|comb)\b", code):
             inside = True
             depth = 0
+            reset_level = None
         opened = len(re.findall(r"\b(begin|case[zx]?)\b", code))
         closed = len(re.findall(r"\b(end|endcase)\b", code))
+        if reset_level is not None and re.match(r"\s*end\b", code) and depth == reset_level:
+            reset_level = None
         kind = None
+        starts = None
         if SKIP.search(text) or "\t" in text:
             kind = None
+        elif extended and continued:
+            kind = continued
         elif inside and re.search(r"\b(if|case[zx]?)\s*\(", code) and "rst_n" not in code:
-            kind = "control"
+            kind = starts = "control"
         elif not inside and re.match(r"\s*assign\b", code):
-            kind = "datapath"
+            kind = starts = "datapath"
+        elif extended and inside and reset_level is None and PROCEDURAL.match(code):
+            kind = starts = "datapath"
         if kind and any(apply(text) for _, apply in OPERATORS):
             yield kind, number, text
+
+        # a condition or assignment that goes on to the next line
+        if starts or continued:
+            balance = (balance if continued else 0) + code.count("(") - code.count(")")
+            if (continued or starts) == "control":
+                continued = "control" if balance > 0 else None
+            else:
+                continued = None if code.rstrip().endswith(";") else "datapath"
+        if inside and "rst_n" in code and re.search(r"\bif\s*\(", code):
+            reset_level = depth + opened
         if inside:
             depth += opened - closed
             if depth <= 0 and (opened or closed or code.strip().endswith(";")):
@@ -131,6 +189,13 @@ def read_table(table):
     return rows
 
 
+def parse_region(text):
+    match = re.fullmatch(r"(rtl/[\w.]+\.sv):(\d+)-(\d+)(?:=(\w+))?", text)
+    if not match or int(match[2]) > int(match[3]):
+        raise argparse.ArgumentTypeError(f"not FILE:FIRST-LAST[=TEST]: {text}")
+    return match[1], int(match[2]), int(match[3]), match[4]
+
+
 def unit_of(relative):
     match = re.match(r"rtl/adl_([a-z0-9]+)", relative)
     return match[1] if match else None
@@ -143,7 +208,14 @@ def main():
     parser.add_argument("--units", nargs="+", default=list(UNITS), help="units to draw from")
     parser.add_argument("--test", action="append", default=[], metavar="UNIT=TEST",
                         help="test that must catch faults in UNIT (UNIT may be 'default')")
+    parser.add_argument("--region", action="append", default=[], type=parse_region,
+                        metavar="FILE:FIRST-LAST[=TEST]",
+                        help="draw only from these line ranges, with an optional test")
+    parser.add_argument("--regions", choices=sorted(REGIONS), action="append", default=[],
+                        help="draw only from a named set of line ranges")
     args = parser.parse_args()
+    for name in args.regions:
+        args.region += [parse_region(text) for text in REGIONS[name]]
 
     tests = dict(item.split("=", 1) for item in args.test)
     listed = []
@@ -152,24 +224,42 @@ def main():
         if re.fullmatch(r"rtl/adl_[a-z0-9_]+\.sv", entry) and not entry.endswith("_pkg.sv") \
                 and unit_of(entry) in args.units:
             listed.append(entry)
+    if args.region:
+        outside = sorted({region[0] for region in args.region} - set(listed))
+        if outside:
+            sys.exit(f"draw: region files not among the drawn units: {' '.join(outside)}")
+        listed = [entry for entry in listed if any(region[0] == entry for region in args.region)]
     missing = [entry for entry in listed if not (ROOT / entry).exists()]
     if missing:
         sys.exit(f"draw: listed files missing: {' '.join(missing)}")
     if not listed:
         sys.exit("draw: no unit files to draw from")
 
+    # a row whose line has moved is still found by its text, as run.sh does
     rows = read_table(args.table)
     taken = {(row["file"], row["line"]) for row in rows}
+    taken_texts = {(row["file"], row["old"]) for row in rows}
     pools = {"control": [], "datapath": []}
     texts = {}
+    region_tests = {}
     for relative in listed:
-        for kind, number, text in candidates(ROOT / relative, relative):
-            if (relative, str(number)) not in taken:
-                key = f"{relative}:{number}"
-                pools[kind].append(key)
-                texts[key] = text
+        ranges = [region for region in args.region if region[0] == relative]
+        for kind, number, text in candidates(ROOT / relative, relative, extended=bool(ranges)):
+            inside = [region for region in ranges if region[1] <= number <= region[2]]
+            if ranges and not inside:
+                continue
+            if (relative, str(number)) in taken or (relative, text) in taken_texts:
+                continue
+            key = f"{relative}:{number}"
+            pools[kind].append(key)
+            texts[key] = text
+            if inside and inside[0][3]:
+                region_tests[key] = inside[0][3]
 
+    # ranges can hold fewer control lines than half the count
     control = args.count // 2 + args.count % 2
+    if args.region:
+        control = min(control, len(pools["control"]))
     wanted = {"control": control, "datapath": args.count - control}
     drawn = []
     for kind, count in wanted.items():
@@ -183,7 +273,7 @@ def main():
         relative, number = key.rsplit(":", 1)
         text = texts[key]
         unit = unit_of(relative)
-        test = tests.get(unit, tests.get("default"))
+        test = region_tests.get(key) or tests.get(unit, tests.get("default"))
         if not test:
             sys.exit(f"draw: no test named for unit {unit} (use --test {unit}=NAME)")
         applicable = [(name, apply(text)) for name, apply in OPERATORS if apply(text)]
