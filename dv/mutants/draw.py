@@ -189,6 +189,17 @@ def read_table(table):
     return rows
 
 
+def current_line(row):
+    """Line of a row in the tree now, found as run.sh finds it, or 0 when gone."""
+    path = ROOT / row["file"]
+    lines = path.read_text().splitlines() if path.exists() else []
+    number = int(row["line"])
+    if 0 < number <= len(lines) and lines[number - 1] == row["old"]:
+        return number
+    matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+    return matches[0] if len(matches) == 1 else 0
+
+
 def parse_region(text):
     match = re.fullmatch(r"(rtl/[\w.]+\.sv):(\d+)-(\d+)(?:=(\w+))?", text)
     if not match or int(match[2]) > int(match[3]):
@@ -235,26 +246,31 @@ def main():
     if not listed:
         sys.exit("draw: no unit files to draw from")
 
-    # a row whose line has moved is still found by its text, as run.sh does
     rows = read_table(args.table)
-    taken = {(row["file"], row["line"]) for row in rows}
-    taken_texts = {(row["file"], row["old"]) for row in rows}
+    taken = {(row["file"], current_line(row)) for row in rows}
     pools = {"control": [], "datapath": []}
     texts = {}
     region_tests = {}
     for relative in listed:
         ranges = [region for region in args.region if region[0] == relative]
+        found = set()
         for kind, number, text in candidates(ROOT / relative, relative, extended=bool(ranges)):
             inside = [region for region in ranges if region[1] <= number <= region[2]]
             if ranges and not inside:
                 continue
-            if (relative, str(number)) in taken or (relative, text) in taken_texts:
+            found.update(inside)
+            if (relative, number) in taken:
                 continue
             key = f"{relative}:{number}"
             pools[kind].append(key)
             texts[key] = text
             if inside and inside[0][3]:
                 region_tests[key] = inside[0][3]
+
+        # a range left with no candidate at all has most likely moved with its file
+        for region in ranges:
+            if region not in found:
+                sys.exit(f"draw: no candidate line in {region[0]}:{region[1]}-{region[2]}")
 
     # ranges can hold fewer control lines than half the count
     control = args.count // 2 + args.count % 2
