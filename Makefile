@@ -15,6 +15,8 @@ ICG_LIB := $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
 
 TEST_TIMEOUT ?= 600
 MODEL_TIMEOUT ?= 300
+MODEL_MEMORY ?= 4000000
+MODEL_CONFIGS ?=
 TESTS ?=
 
 SLANG_FLAGS := -Wextra -Werror --error-limit 0 -q
@@ -214,11 +216,17 @@ model:
 	@command -v rumur > /dev/null || { echo "model: rumur not found (apt-get install rumur)"; exit 1; }
 	@[ -f dv/model/models.list ] || { echo "model: dv/model/models.list is missing"; exit 1; }
 	@dir=$(or $(MODEL_BUILD),build/model); mkdir -p $$dir; status=0; count=0; \
-	while read -r name parts constants expected; do \
+	cp dv/model/models.list $$dir/models.list; \
+	while read -r name parts constants limit expected; do \
 	  case "$$name" in ''|\#*) continue;; esac; \
-	  count=$$((count + 1)); \
-	  echo "model: $$name ($$parts $$constants)"; \
+	  if [ -n "$(MODEL_CONFIGS)" ] && ! [[ " $(MODEL_CONFIGS) " == *" $$name "* ]]; then continue; fi; \
+	  [[ "$$limit" =~ ^[0-9]+$$ ]] || { echo "model: $$name has no time limit"; status=1; continue; }; \
 	  [ -n "$$expected" ] || { echo "model: $$name has no expected result"; status=1; continue; }; \
+	  if [ $$limit -gt $(MODEL_TIMEOUT) ]; then \
+	    echo "model: $$name not run, its limit of $$limit s is above MODEL_TIMEOUT=$(MODEL_TIMEOUT)"; continue; \
+	  fi; \
+	  count=$$((count + 1)); \
+	  echo "model: $$name ($$parts $$constants, limit $$limit s)"; \
 	  : > $$dir/$$name.m; \
 	  for part in $${parts//+/ }; do \
 	    [ -f dv/model/$$part.m ] || { echo "model: dv/model/$$part.m is missing"; status=1; continue 2; }; \
@@ -240,17 +248,21 @@ model:
 	    tail -20 $$dir/$$name.gcc.log; echo "model: $$name does not compile"; status=1; continue; \
 	  fi; \
 	  rc=0; start=$$(date +%s); \
-	  timeout $(MODEL_TIMEOUT) $$dir/$$name > $$dir/$$name.log 2>&1 < /dev/null || rc=$$?; \
+	  ( ulimit -v $(MODEL_MEMORY); timeout $$limit stdbuf -oL $$dir/$$name ) > $$dir/$$name.log 2>&1 < /dev/null || rc=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  explored=$$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' $$dir/$$name.log | tail -1 | sed -e 's/^[[:space:]]*//' || true); \
+	  reached=$$(grep -Eo '[0-9]+ states explored in [0-9]+s, with [0-9]+ rules fired and [0-9]+ states in the queue' $$dir/$$name.log \
+	    | sort -n | tail -1 || true); \
 	  found=$$(grep -A2 'error trace for the error' $$dir/$$name.log | tail -1 | sed -e 's/^[[:space:]]*//' || true); \
+	  [ -n "$$found" ] || found=$$(grep -Eo 'liveness property .* violated' $$dir/$$name.log | head -1 || true); \
 	  if [ $$rc -eq 124 ]; then \
-	    echo "model: $$name ran past $(MODEL_TIMEOUT) s, FAILED (log: $$dir/$$name.log)"; status=1; \
+	    echo "model: $$name ran past $$limit s, FAILED, unfinished at $${reached:-no progress line} (log: $$dir/$$name.log)"; status=1; \
 	  elif [ "$$expected" = pass ]; then \
 	    if [ $$rc -eq 0 ] && grep -q 'No error found' $$dir/$$name.log; then \
 	      echo "model: $$name passed, $$explored ($$seconds s wall)"; \
 	    else \
-	      tail -30 $$dir/$$name.log; echo "model: $$name FAILED (exit $$rc, $${found:-no result}, log: $$dir/$$name.log)"; status=1; \
+	      tail -30 $$dir/$$name.log; \
+	      echo "model: $$name FAILED (exit $$rc, $${found:-no result}, reached $${reached:-no progress line}, log: $$dir/$$name.log)"; status=1; \
 	    fi; \
 	  else \
 	    want=$${expected#fails: }; \
@@ -261,8 +273,8 @@ model:
 	      echo "model: $$name FAILED, expected '$$want', got '$${found:-no error}' (log: $$dir/$$name.log)"; status=1; \
 	    fi; \
 	  fi; \
-	done < dv/model/models.list; \
-	[ $$count -gt 0 ] || { echo "model: no configurations in dv/model/models.list"; status=1; }; \
+	done < $$dir/models.list; \
+	[ $$count -gt 0 ] || { echo "model: no configurations run from dv/model/models.list"; status=1; }; \
 	exit $$status
 
 # synthesis and layout

@@ -9,16 +9,32 @@ snoop pipelines and its commit and abort sequencing. All reachable states of a m
 explored, so a result holds for every interleaving at the modelled sizes.
 
 ``make model`` runs the configurations listed in ``dv/model/models.list``. Each line names
-a configuration, the model files that make it up, the constants that it overrides and the
-expected result. Rumur has no include, so the recipe concatenates the files in the order
-given and then sets the constants. The expected result is either a pass or an error
-message. A configuration that must fail keeps the specification as written where a
-counterexample has shown it to be wrong, and its partner with the decision adopted must
-pass. The runs use ``--deadlock-detection stuttering``, the generated C is compiled with
-``-O2 -mcx16``, and a run fails when it reports an error, a deadlock, a liveness violation
-or an unreached cover, when the expected error does not appear, or when it does not finish
-within ``MODEL_TIMEOUT`` (300 seconds). ``MODEL_THREADS`` sets the number of threads and
-``MODEL_BUILD`` the output folder (``build/model``).
+a configuration, the model files that make it up, the constants that it overrides, its time
+limit in seconds and the expected result. Rumur has no include, so the recipe concatenates
+the files in the order given and then sets the constants. The expected result is either a
+pass or an error message. A configuration that must fail either keeps the specification as
+written where a counterexample has shown it to be wrong, and its partner with the decision
+adopted must pass, or breaks the model on purpose to show that a property can fail. The
+runs use ``--deadlock-detection stuttering`` and Rumur's default symmetry reduction
+(heuristic), and the generated C is compiled with ``-O2 -mcx16``. A run fails when it
+reports an error, a deadlock, a liveness violation or an unreached cover, when the expected
+error does not appear, when it runs out of memory, or when it does not finish within its
+time limit. A run stopped at its limit is reported with the number of states it had
+reached.
+
+================= ============= ====================================================
+Variable          Default       Use
+================= ============= ====================================================
+``MODEL_TIMEOUT`` 300           Longest time limit that is run. A configuration with
+                                a longer limit is reported as not run.
+``MODEL_CONFIGS`` every line    Names of the configurations to run
+``MODEL_THREADS`` one per CPU   Threads of each run
+``MODEL_MEMORY``  4000000       Address space of each run, in KiB
+``MODEL_BUILD``   build/model   Folder for the generated models and logs
+================= ============= ====================================================
+
+With the defaults every configuration except ``tx-full`` is run, each within 300 seconds.
+``tx-full`` is run on its own with ``make model MODEL_TIMEOUT=3600 MODEL_CONFIGS=tx-full``.
 
 The fabric and transaction models share their message types, credit counts, home node and
 ownership invariants. Each is put together from five files of ``dv/model`` in this order:
@@ -44,19 +60,21 @@ File                                       Contents
 ``adl_pipe.m``                             The pipeline model, in one file
 ========================================== ================================================
 
-=================== ============ ================================================= ==============================
-Configuration       Model        Cut down or changed                               Expected
-=================== ============ ================================================= ==============================
-fabric              fabric       nothing beyond the sizes of the model             pass
-tx                  transaction  one transaction at a time, no silent evictions,   pass
-                                 no liveness check
-tx-progress         transaction  one line                                          pass
-tx-as-specified     transaction  as ``tx``, and an errored upgrade that drops an   fails (case 4)
-                                 R line does not abort
-pipe                pipeline     no load replay, no SNP_SHARED                     pass
-pipe-as-specified   pipeline     as ``pipe``, and an abort that drops an unsent    fails with a deadlock (case 5)
-                                 clean copy does not release the held read
-=================== ============ ================================================= ==============================
+==================== ============ ================================================= ==============================
+Configuration        Model        Cut down or changed                               Expected
+==================== ============ ================================================= ==============================
+fabric               fabric       nothing beyond the sizes of the model             pass
+tx                   transaction  one transaction at a time, no silent evictions    pass
+tx-progress          transaction  one line                                          pass
+tx-progress-broken   transaction  as ``tx-progress``, and a late write-back is      fails with a liveness violation
+                                  dropped without WB_ACK (a seeded fault)
+tx-as-specified      transaction  as ``tx``, no liveness check, and an errored      fails (case 4)
+                                  upgrade that drops an R line does not abort
+tx-full              transaction  nothing beyond the sizes of the model             pass
+pipe                 pipeline     no load replay, no SNP_SHARED                     pass
+pipe-as-specified    pipeline     as ``pipe``, and an abort that drops an unsent    fails with a deadlock (case 5)
+                                  clean copy does not release the held read
+==================== ============ ================================================= ==============================
 
 Fabric model
 ------------
@@ -258,6 +276,24 @@ Deadlock and progress                        Rumur deadlock check, and the liven
                                              the fabric model.
 ============================================ ==================================================
 
+Serializability is checked against a golden memory in commit order. The ghost value Fresh
+is the last committed write of a line, and a plain store or a commit makes the new value
+Fresh and every older copy Stale in one step. Every transactional load must return Fresh,
+and its ghost mark turns to overwritten when another L1 makes a new value of the line
+visible before the commit. A commit that finds such a mark fails, so every committed
+transaction read the values current at its commit and its writes appear together there.
+The committed transactions and plain stores can then be put in one order, that of their
+commit steps. A transaction that later aborts is checked only in that each of its loads
+returns the last committed write at the time of the load.
+
+The deadlock check fails on a state from which no transition leads to another state. It
+does not see a cycle that the model can repeat forever, which is what the progress
+property is for. Progress asks that from every reachable state some path leads to a state
+with no open read, write-back or home transaction. It assumes no fairness, so a cycle with
+an exit is accepted, for example two transactions that keep aborting each other under
+requester-wins. No property requires a transaction to commit, because the transactional
+memory is best effort.
+
 The covers that must be reached are a commit of reads and writes and a commit of two
 written lines (with two lines), a clean copy acknowledged for a waiting store, after its
 transaction ended and after an invalidation, a plain store waiting for the clean copy of
@@ -282,14 +318,18 @@ of read-set victims, S answers to signature hits) is not modelled. Capacity abor
 covered by the abort that can happen at any time, and victims by the silent eviction of
 lines with R and W clear.
 
-Three constants cut the model down for ``make model``. ``SilentEviction`` allows clean
-lines to be evicted, ``ConcurrentTransactions`` lets both L1s run transactions at once, and
-``CheckProgress`` turns the liveness property on. With two lines and all three on, the
-run had not finished after 3.94 million states and more than half an hour (Results). The
-``tx`` configuration therefore runs two lines with one transaction at a time, no silent
-evictions and no liveness property, and ``tx-progress`` runs everything on a single line,
-liveness included. ``tx-as-specified`` is ``tx`` with ``ErrorDropAborts`` off, which is the
-specification before decision 9.
+Two constants cut the model down for ``make model``. ``SilentEviction`` allows clean
+lines to be evicted, and ``ConcurrentTransactions`` lets both L1s run transactions at
+once. A third, ``CheckProgress``, turns the liveness property on. The ``tx`` configuration
+runs two lines with one transaction at a time and no silent evictions, ``tx-progress``
+runs everything on a single line, and both check liveness. ``tx-full`` runs two lines with
+everything on and is the only transaction run that covers two transactions conflicting on
+two lines. It takes about 20 minutes, so it has its own time limit and is left out of the
+default run. ``tx-as-specified`` is ``tx`` with ``ErrorDropAborts`` off, which is the
+specification before decision 9, and without the liveness property.
+``tx-progress-broken`` turns ``AckLateWriteBack`` off, so that a WR_CLEAN that arrives
+after its L1 lost the line is never acknowledged. Nothing else stops, so the deadlock check
+passes and only the liveness property fails.
 
 Pipeline model
 --------------
@@ -425,23 +465,88 @@ specification before decision 10.
 Results
 -------
 
-``make model MODEL_THREADS=2`` gave the results below. Times are the wall-clock seconds of
-the model run alone, without translation and compilation, on a machine shared with other
-jobs (load average between about 5 and 9 on eight cores).
+``make model MODEL_THREADS=2`` gave the results below, and ``tx-full`` was run on its own
+with ``MODEL_TIMEOUT=3600``. Times are the wall-clock seconds of the model run alone,
+without translation and compilation, on a machine shared with other jobs (load average
+between about 14 and 24 on eight cores, so a run got between one and two cores). Every
+state is stored in full, so no state can be missed and the results carry no omission
+probability. A configuration that fails stops at its first error, so its state count
+depends on the order in which the threads reach the error. The last column names what a
+run cuts beyond the sizes and omissions of its model, which are given in the section of
+each model.
 
-================== =========== ============= ======== ==========================================
-Configuration      States      Rules fired   Time (s) Result
-================== =========== ============= ======== ==========================================
-fabric             1,364,176   7,040,573     104      no error
-tx                 589,886     3,647,847     35       no error
-tx-progress        10,596      65,716        1        no error
-tx-as-specified    110,034     543,296       6        fails as expected (case 4)
-pipe               293,339     2,870,477     29       no error
-pipe-as-specified  52,436      302,411       2        fails as expected (case 5, deadlock)
-================== =========== ============= ======== ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 6 14 28 28
 
-A configuration that fails stops at its first error, so its state count depends on the
-order in which the threads reach the error.
+   * - Configuration
+     - States
+     - Time (s)
+     - Result
+     - Checks
+     - Leaves out
+   * - fabric
+     - 1,364,176
+     - 122
+     - no error
+     - Deadlock and progress. No transactions, so serializability does not apply, and coherence is checked instead (single owner, loads return the last write, directory).
+     - Transactions, cycle timing, capacity and victims, and a second MSHR and write-back entry per L1.
+   * - tx
+     - 589,886
+     - 73
+     - no error
+     - Deadlock, progress and serializable commits on two lines.
+     - Two transactions at once, so conflicts between transactions, and silent evictions.
+   * - tx-progress
+     - 10,596
+     - 1
+     - no error
+     - Deadlock, progress and serializable commits, with both L1s in transactions and silent evictions.
+     - The second line, so commits of two lines and lines competing for credits and buffers.
+   * - tx-progress-broken
+     - 13,323
+     - 2
+     - liveness violation, as expected
+     - That the progress property fails on a write-back that is never acknowledged, which the deadlock check does not see.
+     - It is not a result for the design.
+   * - tx-as-specified
+     - 117,948
+     - 9
+     - fails as expected (case 4)
+     - That the serializability check fails on the specification before decision 9.
+     - Progress. It is not a result for the design.
+   * - tx-full
+     - 5,891,625
+     - 1064
+     - no error
+     - Deadlock, progress and serializable commits on two lines, with both L1s in transactions and silent evictions.
+     - Nothing beyond the transaction model, which leaves out a second MSHR, write-back entry and REQ credit per L1, dirty victims, the separate snoop data beat, fill errors on RD_SHARED, the cycles of commit and abort, nesting and the adl-sig build.
+   * - pipe
+     - 293,339
+     - 47
+     - no error
+     - Deadlock and serializable commits of one L1, cycle by cycle, against the snoops, fills and writes of its peers.
+     - Progress, load replay, SNP_SHARED, a second store-buffer entry, fill errors and victims. The peers are rules without state of their own.
+   * - pipe-as-specified
+     - 157,893
+     - 21
+     - deadlock, as expected (case 5)
+     - That the deadlock check fails on the specification before decision 10.
+     - It is not a result for the design.
+
+The L1s and the lines are scalarsets in both the fabric and the transaction model, and the
+runs use Rumur's heuristic symmetry reduction. The exhaustive reduction was measured on
+``tx`` without the liveness property: it stored 445,858 states instead of 589,886 but took
+100 s instead of 61 s, because every new state is compared under each permutation, so the
+heuristic reduction is kept. Rumur has no hash compaction. None is needed, because memory
+is not the limit (``tx-full`` held about 440 MB at the end of its search) and a compacted
+state set would not cut the time.
+
+In the ``tx-full`` run above the search ended after 783 s, and Rumur's final liveness
+pass, which is single-threaded, took the remaining 281 s. An earlier run of the same
+configuration found the same counts in 1145 s. The run that was stopped at 3.94 million
+states after 1943 s, before the time limits were set per configuration, had explored about
+two thirds of the states.
 
 The larger configurations below were run by hand, outside ``make model``.
 
@@ -450,17 +555,19 @@ Larger configuration (by hand)            States      Rules fired   Time (s) Thr
 ========================================= =========== ============= ======== ======= ============================
 Fabric, two MSHRs per L1                  5,452,322   31,337,387    320      8       no error
 Fabric, two MSHRs, two write-back entries 7,963,712   48,304,284    384      8       no error
-Transaction model, two lines, all on      3,940,000   7,851,820     1943     4       no error in the explored
-                                                                                     part, stopped unfinished
+Transaction model, ``tx`` with silent     904,848     5,803,334     119      2       no error (no liveness check)
+evictions
+Transaction model, ``tx`` with two        2,030,000   7,919,598     264      2       no error in the explored
+transactions at once                                                                 part, stopped unfinished
 Pipeline model, all behaviour on          1,067,219   13,215,513    1091     4       no error
 ========================================= =========== ============= ======== ======= ============================
 
 The two fabric rows set ``MissEntries`` to 2, and the second also ``WriteBackEntries``
-and ``AckDepth``. The transaction model with two lines and ``SilentEviction``,
-``ConcurrentTransactions`` and ``CheckProgress`` on (its defaults) was stopped after 3.94
-million states with about 59,000 states still queued, so it is not a complete result. The
-pipeline model with its defaults (``LoadReplay`` and ``SharedSnoops`` on) was explored to
-the end, and every cover was reached.
+and ``AckDepth``. The two transaction rows show where the states of ``tx-full`` come from.
+Both ran without the liveness property. The second was stopped by a 300 s limit, and its
+last complete progress line (shown) had 105,491 states still queued, so it is not a
+complete result. The pipeline model with its defaults (``LoadReplay`` and
+``SharedSnoops`` on) was explored to the end, and every cover was reached.
 
 Seeded faults
 -------------

@@ -374,9 +374,14 @@ ruleset c : Cache; l : Line do
   rule "home write-back"
     writeBackArrived(c, l)
   ==>
+  var late : boolean;
   begin
-    cover home[l].dir[c] != DirOwner & port[c][l].writeBack.op = WrClean "late clean copy dropped";
+    late := home[l].dir[c] != DirOwner;
+    cover late & port[c][l].writeBack.op = WrClean "late clean copy dropped";
     takeWriteBack(c, l);
+    if late & !AckLateWriteBack then
+      port[c][l].ack := false;
+    end;
   end;
 
   ruleset fillError : boolean do

@@ -18,6 +18,9 @@ const
   -- an errored upgrade fill that drops an S copy with R set aborts the transaction
   ErrorDropAborts : true;
 
+  -- turned off only to break progress on purpose, so that the liveness check is seen to fail
+  AckLateWriteBack : true;
+
   -- reductions for the run of make model
   SilentEviction : true;
   ConcurrentTransactions : true;
