@@ -298,10 +298,11 @@ The covers that must be reached are a commit of reads and writes and a commit of
 written lines (with two lines), a clean copy acknowledged for a waiting store, after its
 transaction ended and after an invalidation, a plain store waiting for the clean copy of
 an ended transaction, a snoop to an M line with a clean copy outstanding, SNP_SHARED and
-SNP_INVAL on a W line, SNP_INVAL on a dirty R line, SNP_SHARED on an R line, an upgrade of
-a read-set line, a transactional load joining RD_UNIQUE, an errored fill dropping a
-transactional store, an errored upgrade dropping a read-set line, a late clean copy dropped
-by the home node and a read held behind a write-back.
+SNP_INVAL on a W line, SNP_INVAL on a dirty R line, SNP_SHARED on an R line, a snoop for a
+transactional access that conflicts with the other L1's transaction (when both L1s can run
+transactions), an upgrade of a read-set line, a transactional load joining RD_UNIQUE, an
+errored fill dropping a transactional store, an errored upgrade dropping a read-set line,
+a late clean copy dropped by the home node and a read held behind a write-back.
 
 What is left out
 ~~~~~~~~~~~~~~~~
@@ -487,19 +488,19 @@ each model.
      - Leaves out
    * - fabric
      - 1,364,176
-     - 122
+     - 121
      - no error
      - Deadlock and progress. No transactions, so serializability does not apply, and coherence is checked instead (single owner, loads return the last write, directory).
      - Transactions, cycle timing, capacity and victims, and a second MSHR and write-back entry per L1.
    * - tx
      - 589,886
-     - 73
+     - 64
      - no error
      - Deadlock, progress and serializable commits on two lines.
      - Two transactions at once, so conflicts between transactions, and silent evictions.
    * - tx-progress
      - 10,596
-     - 1
+     - 0
      - no error
      - Deadlock, progress and serializable commits, with both L1s in transactions and silent evictions.
      - The second line, so commits of two lines and lines competing for credits and buffers.
@@ -510,26 +511,26 @@ each model.
      - That the progress property fails on a write-back that is never acknowledged, which the deadlock check does not see.
      - It is not a result for the design.
    * - tx-as-specified
-     - 117,948
-     - 9
+     - 95,207
+     - 5
      - fails as expected (case 4)
      - That the serializability check fails on the specification before decision 9.
      - Progress. It is not a result for the design.
    * - tx-full
      - 5,891,625
-     - 1064
+     - 944
      - no error
      - Deadlock, progress and serializable commits on two lines, with both L1s in transactions and silent evictions.
      - Nothing beyond the transaction model, which leaves out a second MSHR, write-back entry and REQ credit per L1, dirty victims, the separate snoop data beat, fill errors on RD_SHARED, the cycles of commit and abort, nesting and the adl-sig build.
    * - pipe
      - 293,339
-     - 47
+     - 38
      - no error
      - Deadlock and serializable commits of one L1, cycle by cycle, against the snoops, fills and writes of its peers.
      - Progress, load replay, SNP_SHARED, a second store-buffer entry, fill errors and victims. The peers are rules without state of their own.
    * - pipe-as-specified
-     - 157,893
-     - 21
+     - 160,387
+     - 19
      - deadlock, as expected (case 5)
      - That the deadlock check fails on the specification before decision 10.
      - It is not a result for the design.
@@ -542,11 +543,12 @@ heuristic reduction is kept. Rumur has no hash compaction. None is needed, becau
 is not the limit (``tx-full`` held about 440 MB at the end of its search) and a compacted
 state set would not cut the time.
 
-In the ``tx-full`` run above the search ended after 783 s, and Rumur's final liveness
-pass, which is single-threaded, took the remaining 281 s. An earlier run of the same
-configuration found the same counts in 1145 s. The run that was stopped at 3.94 million
-states after 1943 s, before the time limits were set per configuration, had explored about
-two thirds of the states.
+In the ``tx-full`` run above the search ended after about 650 s, and Rumur's final
+liveness pass, which is single-threaded, took the remaining 300 s or so. Two earlier runs
+of the same configuration, before the cover of a conflict between two transactions was
+added, found the same counts in 1064 s and 1145 s. The run that was stopped at 3.94
+million states after 1943 s, before the time limits were set per configuration, had
+explored about two thirds of the states.
 
 The larger configurations below were run by hand, outside ``make model``.
 

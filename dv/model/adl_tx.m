@@ -318,6 +318,11 @@ ruleset c : Cache; l : Line do
       cover line.r & !line.w & line.state = Modified & op = SnpInval "SNP_INVAL on a dirty read-set line";
       cover line.r & op = SnpShared & line.state != Invalid "SNP_SHARED on a read-set line";
       conflict := line.w | (line.r & op = SnpInval);
+      cover !ConcurrentTransactions
+        | (conflict & home[l].busy
+           & (l1[home[l].txn.requester][l].storeWaiting
+              | (l1[home[l].txn.requester][l].miss.valid & l1[home[l].txn.requester][l].miss.txLoad)))
+        "conflict between two transactions";
       if line.w then
         withData := false;
       else
