@@ -713,8 +713,10 @@ Case 1. Store during a clean copy
   WB_ACK, ABORT, plain store of B to X. In one run the WB_ACK is released and X is then
   evicted by eight conflicting fills into its set before a load of X. In a second run the
   peer issues RD_UNIQUE for X and the home node BFM takes the snoop data beat, then the
-  WR_CLEAN, then the SNP_RSP. The load and the peer's fill must return B. The first run is
-  part of ``tx_late_wbclean_ack``. The second run has no test yet.
+  WR_CLEAN, then the SNP_RSP. Under decision 7 the store of B waits for the WB_ACK, so the
+  snoop finds A, the peer's RD_UNIQUE fill carries A, and B is written only after the store
+  takes the line back. A later fill of X by a peer and the load must return B. The first
+  run is part of ``tx_late_wbclean_ack``, and the second is ``protocol_clean_copy_order``.
 
 Case 2. Errored fill for an upgrade
   *Stimulus.* The L1 holds line X in E. The peer reads X, and SNP_SHARED leaves the L1 in
