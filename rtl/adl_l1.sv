@@ -1025,6 +1025,152 @@ module adl_l1
     (tx_commit || tx_gang_clear) && data_enables != '0);
   c_tx_abort_macro_busy :
   cover property (@(posedge clk_i) disable iff (!rst_sync_n) tx_abort && data_enables != '0);
+
+  // Single writer. A line is held E or M, and its data leaves as owner data,
+  // only while its last fill granted E and no SNP_RSP or WR_BACK of the line
+  // has followed. The grant record is an associative array, which takes no
+  // nonblocking write, so one block updates it and registers every check on
+  // the state before its edge; a violation is reported one cycle late.
+  localparam int unsigned FabricIds = 2 ** TxnIdWidth;
+  localparam int unsigned SnoopIds = 2 ** SnoopIdWidth;
+
+  typedef logic [LineAddrWidth-1:0] line_addr_t;
+  typedef logic [NumWays-1:0][TagWidth-1:0] tag_row_t;
+
+  bit                         unique_lines        [line_addr_t];
+  line_addr_t                 read_lines          [  FabricIds];
+  line_addr_t                 snoop_lines         [   SnoopIds];
+  line_addr_t                 wb_lines            [  FabricIds];
+  tag_row_t                   tag_rows            [    NumSets];
+  logic       [FabricIds-1:0] wb_open;
+  logic       [FabricIds-1:0] wb_owner;
+  logic       [ SnoopIds-1:0] snoop_owner;
+  logic                       held_stale_q;
+  logic                       wb_stale_q;
+  logic                       snoop_stale_q;
+  logic                       wb_beat_stale_q;
+  logic                       snoop_beat_stale_q;
+  line_addr_t                 stale_line_q;
+
+  function automatic logic wb_owner_of(input line_addr_t line);
+    logic found;
+    found = 1'b0;
+    for (int id = 0; id < int'(Cfg.WriteBackEntries); id++) begin
+      found |= wb_open[id] && wb_owner[id] && wb_lines[id] == line;
+    end
+    return found;
+  endfunction
+
+  // verilator lint_off BLKSEQ
+  always @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      unique_lines.delete();
+      wb_open            <= '0;
+      wb_owner           <= '0;
+      snoop_owner        <= '0;
+      held_stale_q       <= 1'b0;
+      wb_stale_q         <= 1'b0;
+      snoop_stale_q      <= 1'b0;
+      wb_beat_stale_q    <= 1'b0;
+      snoop_beat_stale_q <= 1'b0;
+      stale_line_q       <= '0;
+    end else begin
+      automatic logic       held_stale = 1'b0;
+      automatic line_addr_t held_line = '0;
+      automatic line_addr_t snoop_line = snoop_lines[rsp_o.id];
+      automatic logic       wb_sent = req_valid_o && (req_o.op == ReqWrBack || req_o.op == ReqWrClean);
+      automatic logic       snoop_sent = rsp_valid_o && rsp_o.op == RspSnoop;
+
+      // checks
+      for (int set = 0; set < NumSets; set++) begin
+        for (int way = 0; way < NumWays; way++) begin
+          automatic line_addr_t line = {tag_rows[set][way], SetWidth'(set)};
+          if ((line_state[set][way].mesi == MesiE || line_state[set][way].mesi == MesiM) &&
+              !unique_lines.exists(line)) begin
+            held_stale = 1'b1;
+            held_line  = line;
+          end
+        end
+      end
+      held_stale_q <= held_stale;
+      wb_stale_q <= wb_sent && !unique_lines.exists(req_o.addr);
+      snoop_stale_q <= snoop_sent && rsp_o.data &&
+          !unique_lines.exists(snoop_line) && !wb_owner_of(snoop_line);
+      // a beat can leave in the cycle of its message
+      if (wb_sent && req_o.id == dat_o.id) begin
+        wb_beat_stale_q <= dat_wb && !unique_lines.exists(req_o.addr);
+      end else begin
+        wb_beat_stale_q <= dat_wb && !(wb_open[dat_o.id] && wb_owner[dat_o.id]);
+      end
+      if (snoop_sent && rsp_o.data && rsp_o.id == dat_o.id) begin
+        snoop_beat_stale_q <= dat_snp &&
+            !unique_lines.exists(snoop_line) && !wb_owner_of(snoop_line);
+      end else begin
+        snoop_beat_stale_q <= dat_snp && !snoop_owner[dat_o.id];
+      end
+      if (held_stale) begin
+        stale_line_q <= held_line;
+      end else if (wb_sent) begin
+        stale_line_q <= req_o.addr;
+      end else begin
+        stale_line_q <= snoop_line;
+      end
+
+      // grant record
+      if (fill_valid_i) begin
+        if (!fill_i.error && fill_i.state == MesiE) begin
+          unique_lines[read_lines[fill_i.id]] = 1'b1;
+        end else begin
+          unique_lines.delete(read_lines[fill_i.id]);
+        end
+      end
+      if (snoop_sent && rsp_o.data) begin
+        snoop_owner[rsp_o.id] <= unique_lines.exists(snoop_line) || wb_owner_of(snoop_line);
+      end
+      if (wb_sent) begin
+        wb_open[req_o.id]  <= 1'b1;
+        wb_owner[req_o.id] <= unique_lines.exists(req_o.addr);
+        wb_lines[req_o.id] <= req_o.addr;
+      end
+      if (ack_valid_i) begin
+        wb_open[ack_i.id] <= 1'b0;
+      end
+      if (snoop_sent) begin
+        unique_lines.delete(snoop_line);
+      end
+      if (req_valid_o && req_o.op == ReqWrBack) begin
+        unique_lines.delete(req_o.addr);
+      end
+      if (req_valid_o && (req_o.op == ReqRdShared || req_o.op == ReqRdUnique)) begin
+        read_lines[req_o.id] <= req_o.addr;
+      end
+      if (snp_valid_i) begin
+        snoop_lines[snp_i.id] <= snp_i.addr;
+      end
+      if (fill_tag_wr_gnt) begin
+        tag_rows[fill_tag_wr_set] <= fill_tag_rd_tags;
+        tag_rows[fill_tag_wr_set][fill_tag_wr_way] <= fill_tag_wr_tag;
+      end
+    end
+  end
+  // verilator lint_on BLKSEQ
+
+  a_single_writer_held :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) !held_stale_q)
+  else $error("line %0h held E or M without a unique grant", stale_line_q);
+
+  a_single_writer_wb :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) !wb_stale_q)
+  else $error("write-back of line %0h without a unique grant", stale_line_q);
+
+  a_single_writer_snoop :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) !snoop_stale_q)
+  else $error("snoop data of line %0h without a unique grant or an owner write-back", stale_line_q);
+
+  a_single_writer_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+    !wb_beat_stale_q && !snoop_beat_stale_q)
+  else $error("DAT out beat whose message was sent without ownership");
 `endif
 
 endmodule
