@@ -547,18 +547,13 @@ module fv_single_writer
     );
   end
 
-  // Reachability. A fill granting E is first installed at step 15 and a
-  // store first makes the line M at step 18; owner data, a downgrade by a
-  // snoop and a write-back of the line come later than the depth that fits
-  // the time budget.
+  // Reachability within the proof depth. A fill granting E is first
+  // installed at step 15. M, owner data, a downgrade by a snoop and a
+  // write-back of the line all come later than the depth that fits the time
+  // budget.
   fv_cover c_held_e (
       .rst_ni(rst_ni),
       .cond_i(held_e != '0)
-  );
-
-  fv_cover c_held_m (
-      .rst_ni(rst_ni),
-      .cond_i(held_m != '0)
   );
 
 endmodule

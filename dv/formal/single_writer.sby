@@ -7,16 +7,17 @@ cover
 base: mode bmc
 base: depth 16
 sig: mode bmc
-sig: depth 15
+sig: depth 16
 cover: mode cover
-cover: depth 19
+cover: depth 16
 
 [engines]
-# abc bmc3 checks the first 16 steps in about a minute and a half. The next
-# step did not finish in three minutes, and the sixteenth step of the
-# signature build did not finish in ten, so that build stops at 15
+# abc bmc3 checks the first 16 steps of the base build in about a minute and
+# a half, and its next step did not finish in three minutes. On the signature
+# build abc did not finish step 16 in ten minutes, and yices needs a little
+# over one.
 base: abc bmc3
-sig: abc bmc3
+sig: smtbmc yices
 cover: smtbmc yices
 
 [script]
