@@ -863,11 +863,10 @@ Other checks
        cover points above.
      - exists
    * - ``make formal``
-     - SymbiYosys proofs of the single-writer property, of every MSHR
-       request getting one fill and one COMP_ACK, of the SNP_RSP bound, and
-       of the commit and abort sequencing of ``adl_txc``, each from a
-       ``.sby`` file in ``dv/formal``. Each bounded proof states its depth.
-       Each property is also a concurrent assertion in simulation.
+     - Every task of every ``.sby`` file in ``dv/formal``, listed in `Formal
+       proofs`_. The target fails unless each task ends in PASS, and it
+       prints for each task whether it was proved unbounded, passed to a
+       stated depth or reached all its cover points.
      - exists
    * - ``make mutants``
      - 47 one-line RTL faults, each run against the test that should catch
@@ -876,6 +875,112 @@ Other checks
    * - ``make synth``, ``make pnr``
      - Synthesis of the full design, and layout of each build at 400 MHz.
      - exists
+
+Formal proofs
+-------------
+
+Each proof reads the RTL with its simulation assertions ignored, and its
+harness in ``dv/formal`` holds the assumptions, assertions and cover points.
+A unit proof drives the neighbours of its unit from free inputs limited by
+their contracts. A ``prove`` task is k-induction at the depth given and its
+result is unbounded. A ``bmc`` task checks every trace from reset up to the
+depth given.
+
+.. list-table:: Formal proofs
+   :header-rows: 1
+   :widths: 20 54 26
+
+   * - File
+     - Properties
+     - Tasks
+   * - ``busy.sby``
+     - Each drain stage of the store buffer holds its own entry, a busy drain
+       keeps ``sb_empty_o`` low, and the drain-busy term of ``sb_empty_o``
+       changes nothing (mutant m25).
+     - prove at depth 4, cover to 12
+   * - ``miss.sby``
+     - A read request names a free MSHR, and each fill gets one COMP_ACK and
+       one completion and is held in a fill buffer until both. With the
+       neighbours granting at once, each fill completes within 20 cycles.
+     - prove at depth 16, cover to 24, progress bmc to 28
+   * - ``snoop.sby``
+     - SNP_RSP within 8 cycles and once per snoop, SNP_INVAL answered I and
+       taking its line to I, the time of the conflict report, and a
+       write-set line answered I without data.
+     - prove at depth 8 on each build, cover to 16
+   * - ``tag.sby``
+     - No line in two valid ways of a set, the two tag copies agree, W
+       implies M, R or W implies a valid line, and commit, abort and snoop
+       updates take effect at their edge.
+     - prove at depth 3, cover to 8
+   * - ``txc.sby``
+     - A transaction has one end, a conflict in ACTIVE is reported in the
+       next cycle, the abort report is held until taken, the commit takes two
+       cycles after the drain, and no operation after an abort answers OK
+       except a fence.
+     - prove at depth 12, cover to 32
+   * - ``single_writer.sby``
+     - The single-writer property at the fabric port, described below.
+     - bmc to depth 16 on each build, cover to 16
+
+The single-writer proof runs on the whole block in a reduced configuration
+with 4 MSHRs, 2 load-wait and 2 overlay entries, 6 store-buffer entries, 2
+write-back entries, 1 fill buffer, 2 snoop-queue entries and a nesting depth
+of 1. The solver picks one line address and holds it, and the tag macros keep
+only the word of that line's set. The data macros return arbitrary data. The
+clock gate passes every edge, so its enable is checked in simulation only.
+The environment is the core and the home node of `Interface
+<interface.rst>`__, with the register port idle. Requests are held until
+taken, load ids are not reused while open, and the home node holds two
+credits in each of its pools. A fill answers an open read with a grant that
+its request allows, a WB_ACK follows the write-back data, and snoops use ids
+0 to 3, none reused while its SNP_RSP or data beat is due. Lines are
+serialized, so no fill arrives while a snoop of its line is open, and no
+snoop of a line arrives from its fill to its COMP_ACK.
+
+A monitor at the fabric port keeps a unique flag for the chosen line. A fill
+of the line that grants E sets the flag. A fill that grants S or has
+``error`` set clears it, as do an SNP_RSP for the line, a WR_BACK of the line
+and reset. WR_CLEAN leaves the block the owner and keeps the flag. Together
+with the directory rule of the home node, which grants E only when no other
+cache holds the line, the properties below give one writer per line.
+
+.. list-table:: Single-writer properties
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Property
+     - Rule
+   * - ``p_held_unique``
+     - A way of the line's set holds the line (by either tag copy) in E or M
+       only while the flag is set.
+   * - ``p_writeback_unique``
+     - WR_BACK or WR_CLEAN of the line is sent only while the flag is set.
+   * - ``p_snoop_data_owner``
+     - An SNP_RSP for the line with ``data`` set is sent only while the flag
+       is set or a write-back of the line that was sent with the flag set is
+       not yet acknowledged.
+   * - ``p_wb_beat_owner``, ``p_snoop_beat_owner``
+     - A data beat of the line is sent only if its WR_BACK, WR_CLEAN or
+       SNP_RSP met the rules above.
+
+The proof is bounded to depth 16 on both builds. That depth takes in the
+first install of a line granted E (step 15). It ends before the chosen line
+can be M, send owner data or be written back, so the rules on owner data
+and write-backs are exercised in simulation only. The
+cover task narrows the environment to accesses and snoops of the chosen
+line and a home node that returns every credit at once, and reaches a line
+held E at step 15. In longer runs outside ``make formal``, the line was
+first held M at step 18, and owner data, a downgrade by a snoop and a
+write-back of the line were not reached by step 19. Step 20 did not finish
+in seven minutes.
+
+The same rules are concurrent assertions at the end of ``adl_l1``
+(``a_single_writer_held``, ``a_single_writer_wb``,
+``a_single_writer_snoop`` and ``a_single_writer_beat``), for every line, in
+every top-level test. They keep the grant of each line address and shadow
+the tags from the fill writes. Each is reported one cycle after the cycle
+that breaks it.
 
 Mutants
 -------
