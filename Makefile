@@ -362,50 +362,66 @@ coverage:
 	@[ ! -f build/cov/below ] || echo "coverage: $$(cat build/cov/below)"
 	@[ ! -f build/cov/below ] && [ ! -s build/cov/uncovered ] && [ ! -s build/cov/missing ]
 
+define formal_job
+read -r proof task id <<< "$$1"
+option() { awk -v task="$$2" -v key="$$1" '
+  /^\[/ { section = $$0; next }
+  section == "[options]" {
+    line = $$0
+    if (index(line, task ": ") == 1) line = substr(line, length(task) + 3)
+    else if (line ~ /^[A-Za-z0-9_]+: /) next
+    if (split(line, field, " ") >= 2 && field[1] == key) value = field[2]
+  }
+  END { print value }' $$3; }
+[ $$task = none ] && task_arg= || task_arg=$$task
+dir=build/formal/$$id
+mode=$$(option mode "$$task" $$proof)
+depth=$$(option depth "$$task" $$proof)
+rc=0
+timeout $(FORMAL_TIMEOUT) sby -f -d $$dir $$proof $$task_arg > build/formal/$$id.log 2>&1 || rc=$$?
+result=$$(awk '{ print $$1 }' $$dir/status 2>/dev/null || true)
+seconds=$$(awk '{ print $$3 }' $$dir/status 2>/dev/null || true)
+if [ $$rc -eq 0 ] && [ "$$result" = PASS ] && [ -f $$dir/PASS ]; then
+  case $$mode in
+    prove) line="formal: $$id proved, unbounded ($${seconds} s)";;
+    bmc) line="formal: $$id passed, bounded to depth $$depth ($${seconds} s)";;
+    cover) line="formal: $$id every cover point reached within depth $$depth ($${seconds} s)";;
+    *) line="formal: $$id FAILED, passed in unknown mode '$$mode'"; rc=1;;
+  esac
+else
+  [ $$rc -eq 124 ] && result="timed out after $(FORMAL_TIMEOUT) s"
+  line="formal: $$id FAILED ($${result:-no status}, exit $$rc, log build/formal/$$id.log)"
+  [ $$rc -ne 0 ] || rc=1
+fi
+echo "$$line" > build/formal/$$id.result
+[ $$rc -eq 0 ] || tail -20 build/formal/$$id.log
+echo "$$line"
+endef
+export formal_job
+
+FORMAL_TIMEOUT ?= 1200
 formal:
-	@for tool in sby yosys yosys-smtbmc yices-smt2 timeout; do \
+	@for tool in sby yosys yosys-smtbmc yices-smt2 timeout xargs; do \
 	  command -v $$tool > /dev/null || { echo "formal: $$tool not found on PATH"; exit 1; }; \
 	done
 	@proofs="$(wildcard dv/formal/*.sby)"; \
 	[ -n "$$proofs" ] || { echo "formal: no proofs in dv/formal"; exit 1; }; \
-	limit=$(or $(FORMAL_TIMEOUT),1200); \
-	option() { awk -v task="$$2" -v key="$$1" ' \
-	  /^\[/ { section = $$0; next } \
-	  section == "[options]" { \
-	    line = $$0; \
-	    if (index(line, task ": ") == 1) line = substr(line, length(task) + 3); \
-	    else if (line ~ /^[A-Za-z0-9_]+: /) next; \
-	    if (split(line, field, " ") >= 2 && field[1] == key) value = field[2] \
-	  } \
-	  END { print value }' $$3; }; \
-	mkdir -p build/formal; status=0; \
+	rm -rf build/formal; mkdir -p build/formal; \
 	for proof in $$proofs; do \
 	  name=$$(basename $$proof .sby); \
 	  tasks=$$(awk '/^\[/ { section = $$0; next } section == "[tasks]" && NF { print $$1 }' $$proof); \
 	  for task in $${tasks:-none}; do \
-	    if [ $$task = none ]; then id=$$name; task_arg=; else id=$$name.$$task; task_arg=$$task; fi; \
-	    dir=build/formal/$$id; \
-	    mode=$$(option mode "$$task" $$proof); \
-	    depth=$$(option depth "$$task" $$proof); \
-	    rc=0; \
-	    timeout $$limit sby -f -d $$dir $$proof $$task_arg > build/formal/$$id.log 2>&1 || rc=$$?; \
-	    result=$$(awk '{ print $$1 }' $$dir/status 2>/dev/null || true); \
-	    seconds=$$(awk '{ print $$3 }' $$dir/status 2>/dev/null || true); \
-	    if [ $$rc -eq 0 ] && [ "$$result" = PASS ] && [ -f $$dir/PASS ]; then \
-	      case $$mode in \
-	        prove) echo "formal: $$id proved, unbounded ($${seconds} s)";; \
-	        bmc) echo "formal: $$id passed, bounded to depth $$depth ($${seconds} s)";; \
-	        cover) echo "formal: $$id every cover point reached within depth $$depth ($${seconds} s)";; \
-	        *) echo "formal: $$id passed in unknown mode '$$mode'"; status=1;; \
-	      esac; \
-	    else \
-	      tail -20 build/formal/$$id.log; \
-	      if [ $$rc -eq 124 ]; then result="timed out after $$limit s"; fi; \
-	      echo "formal: $$id FAILED ($${result:-no status}, exit $$rc, log build/formal/$$id.log)"; \
-	      status=1; \
-	    fi; \
+	    if [ $$task = none ]; then id=$$name; else id=$$name.$$task; fi; \
+	    echo "$$proof $$task $$id"; \
 	  done; \
-	done; \
+	done > build/formal/jobs; \
+	echo "formal: running $$(wc -l < build/formal/jobs) proof task(s), $(NPROC) at a time"; \
+	xargs -r -d '\n' -P $(NPROC) -n 1 bash -c "$$formal_job" formal_job < build/formal/jobs; \
+	status=0; \
+	while read -r proof task id; do \
+	  if [ ! -f build/formal/$$id.result ]; then echo "formal: $$id FAILED, no result"; status=1; \
+	  elif grep -q FAILED build/formal/$$id.result; then status=1; fi; \
+	done < build/formal/jobs; \
 	exit $$status
 
 mutants:
