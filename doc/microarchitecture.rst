@@ -212,9 +212,8 @@ An entry is not picked while it rests (see `Drain pipeline`_).
 An open entry that becomes eligible by age, occupancy or a waiting control
 operation is picked in that same cycle, and a store of that cycle still
 merges into it. A full mask is seen only at the end of the cycle, so such an
-entry is picked in the next cycle. Picking in the closing cycle shortens the
-life of an entry to six cycles from acceptance to the row write, which lets
-eight entries carry one store per cycle with two cycles to spare.
+entry is picked in the next cycle. Without contention a partial store under
+occupancy is then written five cycles after its acceptance.
 
 Forwarding merges, in age order, the bytes of all entries of the load's row,
 including entries being drained. An entry leaves the buffer only after its row
@@ -259,6 +258,15 @@ drain pipeline. A queued write waits while a load in C0 or C1 holds its
 entry (``drain_block``), because the entry may have taken a store in the
 cycle in which it was picked.
 
+On the random hit stream the block carries 0.96 loads and 0.90 stores per
+cycle on both builds (``make test``, ``random_hit_stream``), short of the
+target of one load and one store per cycle. A partial store needs a queued
+read and a queued write, and the drain has one port of each, so both ports
+must issue in every cycle. A cycle in which every waiting read or write is on
+the load's way, or on the way of the other port, is lost to the drain, and
+the store buffer then fills. The in-place and copy streams carry one load and
+one store per cycle, because their stores fill whole rows and need no read.
+
 A slot is cancelled, and its entry returns to the store buffer to be picked
 again, when its line is no longer E or M in its way, when a transactional
 slot finds M with W clear, and when the snoop in S2 or a victim invalidation
@@ -288,8 +296,8 @@ drain raises ``dr_clean_valid`` in D1, and ``adl_miss`` makes a clean copy
 (four row reads into a write-back entry and WR_CLEAN) when it takes the
 request. The drain is cancelled whether the request is taken or not. It does
 not ask while a drain of the same line is queued, because that drain would
-write a row that the copy may already have read, and is cancelled instead. The line
-stays M until the WB_ACK of the copy turns it E, and the next pass of the
+write a row that the copy may already have read, and is cancelled instead.
+The line stays M until the WB_ACK of the copy turns it E, and the next pass of the
 entry writes the row and sets W. While ``adl_miss`` raises ``dr_clean_busy``
 for the D1 line, every drain to the line, plain or transactional, is
 cancelled. This keeps the copy complete, and it keeps a plain store that
