@@ -402,3 +402,23 @@ mutants:
 
 clean:
 	rm -rf build
+
+# gate-level run
+# Icarus runs the netlist from unknown state with the harness of dv/gls, and
+# Verilator runs the top-level testbench on the same netlist. Both need
+# make synth first.
+
+GLS_BUILDS ?= $(BUILDS)
+GLS_SIMULATORS ?= icarus verilator
+
+.PHONY: gls
+gls:
+	@start=$$(date +%s); status=0; \
+	for build in $(GLS_BUILDS); do \
+	  for simulator in $(GLS_SIMULATORS); do \
+	    NPROC=$(NPROC) FLOW_HOME=$(FLOW_HOME) bash dv/gls/run.sh $$simulator $$build || status=1; \
+	  done; \
+	done; \
+	echo "gls: $$(( $$(date +%s) - start )) s wall"; \
+	if [ $$status -eq 0 ]; then echo "gls: passed"; else echo "gls: FAILED"; fi; \
+	exit $$status
