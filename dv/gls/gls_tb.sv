@@ -790,16 +790,17 @@ module gls_tb;
   initial begin
     // power-on with every flop and macro word unknown
     repeat (3) @(posedge clk);
+    scan_state("before_reset", 1'b1);
     step = "power-on reset";
     reset_block(4);
-    scan_state("power_on_reset");
+    scan_state("power_on_reset", 1'b0);
 
     step = "link-up";
     repeat (6) @(negedge clk);
     if (link_ready !== 1'b1 || !hn_link_ready) fail("link is not up");
     payload_check = 1'b1;
     repeat (10) @(negedge clk);
-    scan_state("link_up");
+    scan_state("link_up", 1'b0);
 
     step = "registers";
     apb_expect(RegId, IdValue);
@@ -871,7 +872,7 @@ module gls_tb;
     $display("gls: at the reset, loads pending %0d, fills queued %0d, COMP_ACKs awaited %0d",
              $countones(load_pending), fill_count, $countones(comp_ack_wait));
     reset_block(3);
-    scan_state("reset_in_traffic");
+    scan_state("reset_in_traffic", 1'b0);
     repeat (6) @(negedge clk);
     if (link_ready !== 1'b1 || !hn_link_ready) fail("link is not up after the second reset");
 

@@ -49,7 +49,7 @@ if [ $simulator = icarus ]; then
   timeout $timeout vvp -n $out/gls.vvp +state_prefix=$out/unknown_ > $out/icarus.log 2>&1 || rc=$?
   grep '^gls:' $out/icarus.log || true
   for file in $out/unknown_*.txt; do
-    [ -f $file ] || continue
+    [ -f $file ] && [ $file != $out/unknown_before_reset.txt ] || continue
     echo "gls: $(basename $file .txt), unknown flops by register:"
     awk '{ print "  " $1 " " $2 }' $file | sort | uniq -c | sort -k2,2 -k1,1nr | head -60
   done

@@ -5,7 +5,7 @@ import argparse
 import re
 import sys
 
-SEQUENTIAL = re.compile(r"^(DFF|SDF|DHL|DLL|ICG)\w*_ASAP7_75t_R$")
+SEQUENTIAL = re.compile(r"^(DFF|SDF|DHL|DLL|ICG|TIEHI)\w*_ASAP7_75t_R$")
 INSTANCE = re.compile(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\(\s*$")
 PIN = re.compile(r"\.(\w+)\s*\(\s*([^()]*?)\s*\)")
 
@@ -36,8 +36,8 @@ def group_of(name):
     return re.sub(r"\[\d+\]", "", plain)
 
 
-def tied_high(net):
-    return net in ("1'h1", "1'b1")
+def tied_high(net, high_nets):
+    return net in ("1'h1", "1'b1") or net in high_nets
 
 
 def main():
@@ -47,12 +47,14 @@ def main():
     args = parser.parse_args()
 
     cells = read_cells(args.netlist)
+    high_nets = {pins["H"] for cell_type, name, pins in cells if cell_type.startswith("TIEHI")}
+    cells = [cell for cell in cells if not cell[0].startswith("TIEHI")]
     if not cells:
         sys.exit(f"state.py: no sequential cells found in {args.netlist}")
 
     lines = [
         "// written by dv/gls/state.py from the netlist",
-        "task automatic scan_state(input string when);",
+        "task automatic scan_state(input string when, input bit before_reset);",
         "  integer file;",
         "  integer reset_unknown;",
         "  integer plain_unknown;",
@@ -67,7 +69,8 @@ def main():
         if cell_type.startswith("ICG"):
             kind, signal = "gate", "int_fwire_IQ"
         elif "RESETN" in pins or "SETN" in pins:
-            resettable = not (tied_high(pins.get("RESETN", "1'h1")) and tied_high(pins.get("SETN", "1'h1")))
+            resettable = not (tied_high(pins.get("RESETN", "1'h1"), high_nets) and
+                              tied_high(pins.get("SETN", "1'h1"), high_nets))
             kind = "reset" if resettable else "plain"
             signal = "QN"
         else:
@@ -84,8 +87,9 @@ def main():
         "    $fclose(file);",
         f"    $display(\"gls: %0s, %0d of {counts['reset'] + counts['gate']} reset flops and clock-gate latches"
         f" unknown, %0d of {counts['plain']} flops without reset unknown\", when, reset_unknown, plain_unknown);",
-        "    if (reset_unknown != 0) fail($sformatf(\"%0d reset flop(s) or clock-gate latch(es) unknown %0s\","
-        " reset_unknown, when));",
+        "    if (before_reset && reset_unknown == 0) fail(\"the scan finds no unknown reset flop before the reset\");",
+        "    if (!before_reset && reset_unknown != 0)",
+        "      fail($sformatf(\"%0d reset flop(s) or clock-gate latch(es) unknown, %0s\", reset_unknown, when));",
         "  end",
         "endtask",
     ]

@@ -1,0 +1,61 @@
+# Gate-level run
+
+`make gls` simulates the synthesized netlist of each build, as written by
+`make synth` (`1_2_yosys.v`), in two simulators. It needs `make synth` first
+and fails when a netlist is missing.
+
+## Icarus Verilog, from unknown state
+
+`gls_tb.sv` drives the netlist with the platform cell models
+(`$FLOW_HOME/platforms/asap7/verilog/stdcell`, RVT, and `empty.v`) and the
+macro models of `gls_macros.v`. No flop, latch or macro word is initialized,
+so the block starts with every state element unknown. A macro access with an
+unknown enable, address or write enable makes the whole array unknown and is
+an error once the first reset has been released.
+
+The harness plays the core, the home node and the APB master itself. Its
+expected values come from its own line model (`home_mem` and `core_view`),
+not from the design. The home node grants every read E and takes every
+write-back and snoop beat.
+
+| Step | Content |
+| --- | --- |
+| Power-on reset | Clock runs with `rst_ni` high, then `rst_ni` falls between edges for 4 cycles |
+| Link-up | `hn_link_ready_i` rises, credits are exchanged |
+| Registers | `ID`, `BUILD`, `STATUS` |
+| Smoke | Store and load misses and hits, a partial store, `CtrlFence` |
+| Commit | A transaction with a store and two loads commits; SNP_SHARED then returns the committed line |
+| Abort | A transaction reads one line and writes another; SNP_INVAL with `req_tx` set aborts it, the written line is read back with its old value, `LAST_ABORT`, `LAST_ABORT_LINE` and `ABORTS_CONFLICT` are read |
+| Reset in traffic | `rst_ni` falls with two loads waiting, a fill delivered and a read still queued; afterwards stored lines read their home-node values |
+
+| Check | When |
+| --- | --- |
+| Every ready, valid and credit output, `link_ready_o`, `pready_o` and `pslverr_o` known | Every cycle from the fall of `rst_ni` |
+| Those outputs low, and readies and `link_ready_o` low until edge 2 | While `rst_ni` is low and up to edge 2 |
+| Every bit of every output known, payloads included, whether their valid is set or not | Every cycle from link-up |
+| Every flop with reset and the clock-gate latch known | After each reset and after link-up |
+| Load data, control responses, snoop responses and data, register values | As each arrives |
+| Fabric credits, ids and message order | As each message arrives |
+
+`state.py` writes the state scan from the netlist. The scan of each step
+lists every unknown flop in `build/gls/<build>/unknown_<step>.txt`, and the
+run prints them grouped by register. Before the first reset the scan must see
+unknown flops, which shows that it can.
+
+## Verilator, top-level testbench
+
+Yosys writes the cell functions from the Liberty files, `gls_icg.sv` models
+the clock gate, whose Liberty cell has only a state table, and the macros use
+the models of `rtl/sim`. `adl_l1_netlist.sv` takes the name `adl_l1`, so
+`tb_top` runs unchanged on the netlist. The tests are `smoke`,
+`tx_commit_latency`, `tx_conflict_latency` and `reset_mid_traffic`, seed 1.
+Verilator has no unknown values, so this part shows function only.
+
+## Options
+
+| Variable | Default | Meaning |
+| --- | --- | --- |
+| `GLS_BUILDS` | `base sig` | Builds to run |
+| `GLS_SIMULATORS` | `icarus verilator` | Simulators to run |
+| `GLS_TESTS` | the four tests above | Top-level tests for Verilator |
+| `GLS_TIMEOUT` | 3600 | Wall-clock limit of one simulation, in seconds |
