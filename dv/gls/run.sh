@@ -75,13 +75,23 @@ sed -e 's/^module adl_l1(/module adl_l1_netlist(/' $netlist > $out/adl_l1_netlis
 [ $(grep -c '^module adl_l1_netlist(' $out/adl_l1_netlist.v) -eq 1 ] \
   || { echo "gls: no module adl_l1 in $netlist"; exit 1; }
 
-echo "gls: verilator, $build build, compiling the testbench around $netlist"
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $jobs \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module tb_top $defines \
-  rtl/adl_pkg.sv rtl/adl_sig_h3_pkg.sv $out/cells.v dv/gls/gls_icg.sv rtl/sim/fakeram_256x128.sv \
-  rtl/sim/fakeram7_64x256.sv $out/adl_l1_netlist.v dv/gls/adl_l1_netlist.sv -f dv/tb/tb.f \
-  -GSigBuild=$sig -Mdir $out/verilator > $out/verilator_build.log 2>&1 \
-  || { tail -30 $out/verilator_build.log; echo "gls: verilator build of $build FAILED"; exit 1; }
+# The testbench build takes long, so it is kept while none of the sources it
+# reads is newer. A change of the command line below needs rm -r build/gls.
+binary=$out/verilator/Vtb_top
+sources="$netlist dv/tb dv/tests dv/gls/cells.ys dv/gls/gls_icg.sv dv/gls/adl_l1_netlist.sv rtl/adl_pkg.sv
+  rtl/adl_sig_h3_pkg.sv rtl/sim"
+if [ -x $binary ] && [ -z "$(find $sources -newer $binary -type f)" ]; then
+  echo "gls: verilator, $build build, testbench unchanged since $(date -r $binary '+%F %T')"
+else
+  echo "gls: verilator, $build build, compiling the testbench around $netlist"
+  rm -f $binary
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $jobs \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module tb_top $defines \
+    rtl/adl_pkg.sv rtl/adl_sig_h3_pkg.sv $out/cells.v dv/gls/gls_icg.sv rtl/sim/fakeram_256x128.sv \
+    rtl/sim/fakeram7_64x256.sv $out/adl_l1_netlist.v dv/gls/adl_l1_netlist.sv -f dv/tb/tb.f \
+    -GSigBuild=$sig -Mdir $out/verilator > $out/verilator_build.log 2>&1 \
+    || { tail -30 $out/verilator_build.log; echo "gls: verilator build of $build FAILED"; exit 1; }
+fi
 
 status=0
 for test in ${GLS_TESTS:-smoke tx_commit_latency tx_conflict_latency reset_mid_traffic}; do
