@@ -16,11 +16,11 @@ module gls_tb;
   localparam [1:0] CtrlBegin = 2'd0, CtrlCommit = 2'd1, CtrlFence = 2'd3;
   localparam [1:0] StatusOk = 2'd0, StatusError = 2'd2;
   localparam [2:0] CauseNone = 3'd0, CauseConflict = 3'd1;
-  localparam [1:0] ReqRdShared = 2'd0, ReqRdUnique = 2'd1, ReqWrBack = 2'd2, ReqWrClean = 2'd3;
+  localparam [1:0] ReqRdShared = 2'd0, ReqRdUnique = 2'd1;
   localparam [1:0] MesiI = 2'd0, MesiS = 2'd1, MesiE = 2'd2;
   localparam SnpShared = 1'b0, SnpInval = 1'b1;
-  localparam RspSnoop = 1'b0, RspCompAck = 1'b1;
-  localparam DatWriteBack = 1'b0, DatSnoop = 1'b1;
+  localparam RspCompAck = 1'b1;
+  localparam DatWriteBack = 1'b0;
 
   // register offsets
   localparam [11:0] RegId = 12'h000, RegBuild = 12'h004, RegStatus = 12'h008;
@@ -320,7 +320,6 @@ module gls_tb;
   integer ack_count, ack_head;
   reg [3:0] ack_queue[0:QueueSize-1];
   integer reads_seen, write_backs_seen;
-  integer req_log_count;
 
   // snoops asked for by the sequence
   reg snoop_wanted = 1'b0;
