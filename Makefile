@@ -87,6 +87,8 @@ elab:
 
 # test binaries
 
+.SECONDEXPANSION:
+
 TB_BUILD_LIST := $(shell awk '$$1 !~ /^\#/ && NF >= 3 { print $$3 }' dv/tests/tests.list 2>/dev/null \
   | sed -e 's/^both$$/base sig/' | tr ' ' '\n' | sort -u)
 ifneq ($(TESTS),)
@@ -95,20 +97,47 @@ TB_BUILD_LIST := $(shell awk 'BEGIN { split("$(TESTS)", names, " "); for (i in n
   | sed -e 's/^both$$/base sig/' | tr ' ' '\n' | sort -u)
 UNIT_NAMES := $(filter $(patsubst tb_%,%,$(TESTS)),$(UNIT_NAMES))
 endif
-TB_BINARIES := $(foreach build,$(filter $(BUILDS),$(TB_BUILD_LIST)),build/tb/$(build)/Vtb_top)
+# COVERAGE=1 builds the testbench with coverage and makes every run write its data, and
+# TB_ONLY=1 compiles in only the tests named in TESTS
+TB_VARIANT := $(if $(filter 1,$(COVERAGE)),-cov)$(if $(filter 1,$(TB_ONLY)),-only)
+TB_BINARIES := $(foreach build,$(filter $(BUILDS),$(TB_BUILD_LIST)),build/tb/$(build)$(TB_VARIANT)/Vtb_top)
+TB_ONLY_TESTS := $(sort $(filter-out tb_%,$(TESTS)))
+ifeq ($(TB_ONLY),1)
+$(shell mkdir -p build/tb; echo "$(TB_ONLY_TESTS)" | cmp -s - build/tb/only.list || echo "$(TB_ONLY_TESTS)" > build/tb/only.list)
+endif
 
-# the tests compile into one coroutine of several hundred thousand C++ lines, which
-# gcc takes over half an hour to optimize, so the testbench is built unoptimized
-TB_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# Verilator inlines every task into the test process that calls it, so the test processes make
+# up most of the generated C++. Files holding mostly test processes are compiled with the cold
+# code at TB_OPT_TESTS and the rest (design, bus models, checkers) at TB_OPT.
+TB_OPT ?= -O2
+TB_OPT_TESTS ?= -O0
 
-build/tb/%/Vtb_top: $(RTL_SOURCES) $(TB_SOURCES)
+tb_flags = $(if $(findstring -cov,$(1)),--coverage-line --coverage-user dv/tb/tb_coverage.vlt) \
+  $(if $(findstring -only,$(1)),-GTests='"$(TB_ONLY_TESTS)"')
+
+build/tb/%/Vtb_top: $(RTL_SOURCES) $(TB_SOURCES) $$(if $$(findstring -only,$$*),build/tb/only.list)
 	@mkdir -p build/tb/$*
 	@echo "build: tb_top, $* build"
-	@verilator --binary --timing --assert -j $(NPROC) $(TB_OPT) --top-module tb_top -f rtl/adl_$*.f -f dv/tb/tb.f \
-	  -GSigBuild=$(if $(filter sig,$*),1,0) -Mdir build/tb/$* > build/tb/$*.log 2>&1 \
-	  || { rm -f $@; tail -40 build/tb/$*.log; echo "build: tb_top $* build FAILED (log: build/tb/$*.log)"; exit 1; }
+	@rm -f $@
+	@build=$(firstword $(subst -, ,$*)); log=build/tb/$*.log; dir=build/tb/$*; \
+	start=$$(date +%s); rm -f $$dir/cold.list $$dir/hot.list; \
+	verilator --cc --exe --main --timing --assert -j $(NPROC) --output-groups 0 --top-module tb_top -f rtl/adl_$$build.f -f dv/tb/tb.f \
+	  $(call tb_flags,$*) -GSigBuild=$$([ $$build = sig ] && echo 1 || echo 0) -Mdir $$dir > $$log 2>&1 \
+	  || { tail -40 $$log; echo "build: tb_top $* build FAILED (log: $$log)"; exit 1; }; \
+	classes() { awk -v list=$$1 '$$1 == list && $$2 == "+=" { inside = 1; next } \
+	  inside && NF == 0 { inside = 0 } inside && $$1 != "\\" { print $$1 }' $$dir/Vtb_top_classes.mk; }; \
+	for class in $$(classes VM_CLASSES_FAST); do \
+	  awk '/^[A-Za-z].*\) \{$$/ { test = /_eval_initial__TOP__tb_top__Vtiming__/ } \
+	    { if (test) tests++; else other++ } END { exit !(tests > other) }' $$dir/$$class.cpp \
+	    && echo $$class >> $$dir/cold.list || echo $$class >> $$dir/hot.list; \
+	done; \
+	[ -s $$dir/cold.list ] || { echo "build: no test process found in the generated C++ of $*"; exit 1; }; \
+	make -C $$dir -f Vtb_top.mk -j $(NPROC) VM_CLASSES_FAST="$$(cat $$dir/hot.list)" \
+	  VM_CLASSES_SLOW="$$(classes VM_CLASSES_SLOW) $$(cat $$dir/cold.list)" \
+	  OPT_FAST=$(TB_OPT) OPT_SLOW=$(TB_OPT_TESTS) OPT_GLOBAL=$(TB_OPT) >> $$log 2>&1 \
+	  || { tail -40 $$log; echo "build: tb_top $* build FAILED (log: $$log)"; exit 1; }; \
+	echo "build: tb_top, $* build done in $$(( $$(date +%s) - start )) s, $$(wc -l < $$dir/cold.list) test files at $(TB_OPT_TESTS)"
 
-.SECONDEXPANSION:
 build/unit/%/stamp: $(RTL_SOURCES) $$(wildcard dv/unit/$$*/*)
 	@mkdir -p build/unit/$*
 	@echo "build: tb_$*"
@@ -152,7 +181,7 @@ export test_job
 
 test:
 	@rm -rf build/test
-	@mkdir -p build/test/log
+	@mkdir -p build/test/log $(if $(filter 1,$(COVERAGE)),build/test/coverage)
 	@for tool in verilator timeout stdbuf xargs; do \
 	  command -v $$tool > /dev/null || { echo "test: $$tool not found on PATH"; exit 1; }; \
 	done
@@ -163,7 +192,7 @@ test:
 	  printf 'unit.%s\ttb_%s\t0\tbuild/unit/%s/Vtb_%s\t+verilator+rand+reset+2\n' $$name $$name $$name $$name; \
 	done > build/test/jobs
 	@if [ -f dv/tests/tests.list ]; then \
-	  awk -v wanted="$(TESTS)" ' \
+	  awk -v wanted="$(TESTS)" -v variant="$(TB_VARIANT)" -v coverage=$(if $(filter 1,$(COVERAGE)),1,0) ' \
 	    BEGIN { count = split(wanted, names, " "); for (i = 1; i <= count; i++) filter[names[i]] = 1 } \
 	    /^[[:space:]]*(#|$$)/ { next } \
 	    count > 0 && !($$1 in filter) { next } \
@@ -175,9 +204,12 @@ test:
 	      extra = ""; for (i = 4; i <= last; i++) extra = extra " " $$i; \
 	      seed = ($$2 > 0) ? " +verilator+seed+" $$2 : ""; \
 	      split($$3 == "both" ? "base sig" : $$3, builds, " "); \
-	      for (b in builds) \
-	        printf "%03d.%s.%s.%s\t%s\t%d\tbuild/tb/%s/Vtb_top\t+test=%s +seed=%s +verilator+rand+reset+2%s%s\n", \
-	          NR, $$1, builds[b], $$2, $$1, known, builds[b], $$1, $$2, seed, extra \
+	      for (b in builds) { \
+	        id = sprintf("%03d.%s.%s.%s", NR, $$1, builds[b], $$2); \
+	        data = coverage ? " +verilator+coverage+file+build/test/coverage/" id ".dat" : ""; \
+	        printf "%s\t%s\t%d\tbuild/tb/%s%s/Vtb_top\t+test=%s +seed=%s +verilator+rand+reset+2%s%s%s\n", \
+	          id, $$1, known, builds[b], variant, $$1, $$2, seed, extra, data \
+	      } \
 	    }' dv/tests/tests.list >> build/test/jobs; \
 	fi
 	@echo "test: running $$(wc -l < build/test/jobs) test(s), $(NPROC) at a time"
@@ -298,57 +330,79 @@ pnr:
 
 # coverage, formal and mutants
 
+# coverage: the data comes from make test COVERAGE=1, which this target runs unless
+# COVERAGE_RUN=0 says to take the data of the last such run
 COVERAGE_MIN ?= 90
+COVERAGE_RUN ?= 1
+COVERAGE_EXCLUDE := dv/tb/coverage_exclusions.txt
 coverage:
-	@[ -f dv/tb/tb.f ] || { echo "coverage: dv/tb/tb.f is missing, nothing to measure"; exit 1; }
-	@[ -f dv/tests/tests.list ] || { echo "coverage: dv/tests/tests.list is missing"; exit 1; }
-	@rm -rf build/cov/data build/cov/below; mkdir -p build/cov/data
-	@for build in $(BUILDS); do \
-	  echo "coverage: building the $$build build"; \
-	  verilator --binary --timing --assert -j $(NPROC) $(TB_OPT) --coverage-line --coverage-user --top-module tb_top \
-	    -f rtl/adl_$$build.f -f dv/tb/tb.f -GSigBuild=$$([ $$build = sig ] && echo 1 || echo 0) \
-	    -Mdir build/cov/$$build > build/cov/$$build.log 2>&1 \
-	    || { tail -30 build/cov/$$build.log; echo "coverage: build FAILED"; exit 1; }; \
-	done
-	@awk '/^[[:space:]]*(#|$$)/ { next } \
-	  { last = ($$NF == "known") ? NF - 1 : NF; extra = ""; for (i = 4; i <= last; i++) extra = extra " " $$i; \
-	    split($$3 == "both" ? "base sig" : $$3, builds, " "); \
-	    seed = ($$2 > 0) ? " +verilator+seed+" $$2 : ""; \
-	    for (b in builds) printf "build/cov/%s/Vtb_top +test=%s +seed=%s%s +verilator+rand+reset+2 +verilator+coverage+file+build/cov/data/%03d.%s.dat%s\n", \
-	      builds[b], $$1, $$2, seed, NR, builds[b], extra }' dv/tests/tests.list > build/cov/jobs
-	@xargs -r -d '\n' -P $(NPROC) -I{} bash -c 'timeout $(TEST_TIMEOUT) {} > /dev/null 2>&1 || true' < build/cov/jobs
-	@# a failed, crashed or timed-out run writes no data, and every such run fails the target
-	@sed -n -e 's/^build\/cov\/\([a-z]*\)\/Vtb_top +test=\([^ ]*\) +seed=\([0-9]*\).*+verilator+coverage+file+\([^ ]*\).*/\4 \2 \1 \3/p' \
-	  build/cov/jobs > build/cov/runs
-	@[ $$(wc -l < build/cov/runs) -eq $$(wc -l < build/cov/jobs) ] \
-	  || { echo "coverage: build/cov/jobs has lines without a test, build, seed and coverage file"; exit 1; }
-	@while read -r file name build seed; do \
-	  [ -s $$file ] || echo "$$name, $$build build, seed $$seed"; \
-	done < build/cov/runs > build/cov/missing
+	@[ -f $(COVERAGE_EXCLUDE) ] || { echo "coverage: $(COVERAGE_EXCLUDE) is missing"; exit 1; }
+	@if [ $(COVERAGE_RUN) != 0 ]; then \
+	  $(MAKE) --no-print-directory test COVERAGE=1 TESTS= || echo "coverage: make test COVERAGE=1 failed, measuring what ran"; \
+	fi
+	@rm -rf build/cov; mkdir -p build/cov
+	@[ -f build/test/jobs ] || { echo "coverage: no test run found (build/test/jobs)"; exit 1; }
+	@# a crashed or timed-out run writes no data, and every such run fails the target
+	@grep -o '+verilator+coverage+file+[^ ]*' build/test/jobs | sed -e 's/^+verilator+coverage+file+//' > build/cov/expected
+	@[ -s build/cov/expected ] || { echo "coverage: the last test run was not built with COVERAGE=1"; exit 1; }
+	@[ $$(wc -l < build/cov/expected) -eq $$(grep -c 'build/tb/' build/test/jobs) ] \
+	  || { echo "coverage: some top-level runs in build/test/jobs write no coverage data"; exit 1; }
+	@while read -r file; do [ -s $$file ] || echo "$$file"; done < build/cov/expected > build/cov/missing
 	@sed -e 's/^/  no coverage data: /' build/cov/missing
-	@ls build/cov/data/*.dat > /dev/null 2>&1 || { echo "coverage: no run wrote coverage data"; exit 1; }
-	@verilator_coverage --write-info build/cov/merged.info build/cov/data/*.dat
-	@verilator_coverage --write build/cov/merged.dat build/cov/data/*.dat
-	@awk -v minimum=$(COVERAGE_MIN) ' \
-	  /^SF:/ { keep = ($$0 ~ /\/rtl\// || $$0 ~ /^SF:rtl\//) && $$0 !~ /\/sim\// } \
-	  keep && /^DA:/ { split(substr($$0, 4), f, ","); lines++; if (f[2] > 0) hit++ } \
-	  keep && /^BRDA:/ { split(substr($$0, 6), f, ","); branches++; if (f[4] != "-" && f[4] > 0) taken++ } \
+	@status=0; \
+	for build in $(BUILDS); do \
+	  files=$$(grep "\.$$build\.[0-9]*\.dat$$" build/cov/expected | while read -r file; do [ -s $$file ] && echo $$file; done || true); \
+	  [ -n "$$files" ] || { echo "coverage: no run of the $$build build wrote coverage data"; status=1; continue; }; \
+	  verilator_coverage --write-info build/cov/$$build.info $$files; \
+	  verilator_coverage --write build/cov/$$build.dat $$files; \
+	  awk -v minimum=$(COVERAGE_MIN) -v build=$$build ' \
+	    FILENAME == ARGV[1] { \
+	      if ($$0 ~ /^[[:space:]]*(#|$$)/) next; \
+	      if (NF < 3) { print "coverage: exclusion without a reason: " $$0; bad = 1; next } \
+	      count = split($$2, range, "-"); \
+	      excluded[++exclusions] = $$1 SUBSEP range[1] SUBSEP (count > 1 ? range[2] : range[1]); \
+	      next \
+	    } \
+	    /^SF:/ { file = substr($$0, 4); sub(/^.*\/rtl\//, "rtl/", file); keep = file ~ /^rtl\// && file !~ /^rtl\/sim\// } \
+	    keep && (/^DA:/ || /^BRDA:/) { \
+	      split(substr($$0, index($$0, ":") + 1), field, ","); \
+	      for (i = 1; i <= exclusions; i++) { \
+	        split(excluded[i], rule, SUBSEP); \
+	        if (rule[1] == file && field[1] + 0 >= rule[2] + 0 && field[1] + 0 <= rule[3] + 0) { used[i] = 1; next } \
+	      } \
+	    } \
+	    keep && /^DA:/ { lines++; if (field[2] > 0) hit++ } \
+	    keep && /^BRDA:/ { branches++; if (field[4] != "-" && field[4] > 0) taken++ } \
+	    END { \
+	      if (bad) exit 1; \
+	      if (lines == 0 || branches == 0) { print "coverage: no RTL lines or branches in the " build " data"; exit 1 } \
+	      line_pct = 100 * hit / lines; branch_pct = 100 * taken / branches; \
+	      printf "coverage: %s build, lines %d/%d (%.1f%%), branches %d/%d (%.1f%%)\n", \
+	        build, hit, lines, line_pct, taken, branches, branch_pct; \
+	      if (line_pct < minimum || branch_pct < minimum) { print "coverage: " build " build below " minimum "%"; exit 1 } \
+	    }' $(COVERAGE_EXCLUDE) build/cov/$$build.info || status=1; \
+	done; \
+	awk 'index($$0, "v_user/") { \
+	    key = $$0; sub(/^C .\001/, "", key); sub(/. [0-9]+$$/, "", key); \
+	    count = $$NF; n = split(key, field, "\001"); file = ""; line = ""; \
+	    for (i = 1; i <= n; i++) { \
+	      split(field[i], pair, "\002"); \
+	      if (pair[1] == "f") file = pair[2]; else if (pair[1] == "l") line = pair[2]; \
+	      else if (pair[1] == "h") scope = pair[2]; \
+	    } \
+	    sub(/^.*\/rtl\//, "rtl/", file); point = file ":" line; \
+	    points[point] = 1; builds[point] = builds[point] " " FILENAME; where[point] = scope; \
+	    if (count > 0) hit[point] = 1 \
+	  } \
 	  END { \
-	    if (lines == 0) { print "coverage: no RTL lines in the coverage data"; exit 1 } \
-	    line_pct = 100 * hit / lines; branch_pct = branches ? 100 * taken / branches : 0; \
-	    printf "coverage: lines %d/%d (%.1f%%), branches %d/%d (%.1f%%)\n", hit, lines, line_pct, taken, branches, branch_pct; \
-	    if (branches == 0) { print "coverage: no branch data"; exit 1 } \
-	    if (line_pct < minimum || branch_pct < minimum) print "lines or branches below " minimum "%" > "build/cov/below" }' \
-	  build/cov/merged.info
-	@points=$$(awk 'index($$0, "v_user/")' build/cov/merged.dat | wc -l); \
-	[ $$points -gt 0 ] || { echo "coverage: no cover points in the coverage data"; exit 1; }; \
-	echo "coverage: $$points cover point(s) in the data"
-	@awk 'index($$0, "v_user/") && $$NF == 0' build/cov/merged.dat | tr '\001\002' ' =' > build/cov/uncovered
-	@sed -e 's/^/  never hit: /' build/cov/uncovered
-	@echo "coverage: $$(( $$(awk 'index($$0, "v_user/")' build/cov/merged.dat | wc -l) - $$(wc -l < build/cov/uncovered) )) cover point(s) hit, $$(wc -l < build/cov/uncovered) never hit"
-	@echo "coverage: $$(wc -l < build/cov/missing) of $$(wc -l < build/cov/jobs) run(s) wrote no coverage data"
-	@[ ! -f build/cov/below ] || echo "coverage: $$(cat build/cov/below)"
-	@[ ! -f build/cov/below ] && [ ! -s build/cov/uncovered ] && [ ! -s build/cov/missing ]
+	    for (point in points) { total++; if (point in hit) covered++; else print point " (" where[point] ")" > "build/cov/uncovered" } \
+	    if (total == 0) { print "coverage: no cover points in the coverage data"; exit 1 } \
+	    printf "coverage: cover points %d/%d hit in at least one build\n", covered, total \
+	  }' $(foreach build,$(BUILDS),build/cov/$(build).dat) || status=1; \
+	if [ -s build/cov/uncovered ]; then sort build/cov/uncovered | sed -e 's/^/  never hit: /'; status=1; fi; \
+	if [ -s build/cov/missing ]; then echo "coverage: $$(wc -l < build/cov/missing) run(s) wrote no coverage data"; status=1; fi; \
+	[ $$status -eq 0 ] && echo "coverage: passed" || echo "coverage: FAILED"; \
+	exit $$status
 
 formal:
 	@for tool in sby yosys yosys-smtbmc yices-smt2 timeout; do \

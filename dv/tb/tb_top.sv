@@ -2,7 +2,8 @@ module tb_top
   import adl_pkg::*;
   import tb_pkg::*;
 #(
-  parameter int SigBuild = 0
+  parameter int SigBuild = 0,
+  parameter string Tests = ""
 );
 
   localparam adl_cfg_t Cfg = (SigBuild != 0) ? AdlSigCfg : AdlBaseCfg;
@@ -387,10 +388,33 @@ module tb_top
     $display("MEASURE %s %0.4f target %0.4f %s", name, value, target, verdict);
   endfunction
 
-  // A test may start from its own initial block, which waits for test_go and claims its name.
-  // Each such test then compiles to a function of its own rather than into the dispatcher.
+  // Every test is an initial block of its own, registered with ADL_TEST and started when its
+  // name matches +test. Verilator inlines every task a process calls, so one dispatching process
+  // would compile into a single function too large for the C++ compiler to optimize.
   bit test_go = 1'b0;
   bit test_claimed = 1'b0;
+
+  // tests compiled in, all when the list is empty
+  function automatic bit compiled_in(string name);
+    int start;
+    if (Tests == "") return 1'b1;
+    start = 0;
+    for (int i = 0; i <= Tests.len(); i++) begin
+      if (i == Tests.len() || Tests[i] == " ") begin
+        if (Tests.substr(start, i - 1) == name) return 1'b1;
+        start = i + 1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  `define ADL_TEST(name, call) \
+    if (compiled_in(`"name`")) begin : name``_test \
+      initial begin \
+        wait (test_go); \
+        if (claim_test(`"name`")) call; \
+      end \
+    end
 
   function automatic bit claim_test(string name);
     if (test_name != name) return 1'b0;
@@ -398,11 +422,10 @@ module tb_top
     return 1'b1;
   endfunction
 
-  task automatic start_claimed_test(output bit found);
+  task automatic run_test();
     test_go = 1'b1;
     #1;
-    found = test_claimed;
-    if (found) wait (1'b0);
+    if (!test_claimed) fail($sformatf("unknown test %s", test_name));
   endtask
 
   `include "adl_tx_tests.svh"
@@ -422,7 +445,7 @@ module tb_top
     #1;
     rst_n = 1'b0;
     info($sformatf("test %s seed %0d build %s", test_name, seed, (SigBuild != 0) ? "sig" : "base"));
-    run_test(test_name);
+    run_test();
   end
 
 endmodule

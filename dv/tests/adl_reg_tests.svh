@@ -753,25 +753,8 @@ task automatic test_regs_reset_mid_access();
   finish_test();
 endtask
 
-// one process per test, as for the plain tests
-int unsigned reg_selected = 0;
-
-`define ADL_REG_TEST(number, call) initial begin wait (reg_selected == number); call; end
-
-`ADL_REG_TEST(1, test_regs_reset_values())
-`ADL_REG_TEST(2, test_regs_access_types())
-`ADL_REG_TEST(3, test_regs_counters())
-`ADL_REG_TEST(4, test_regs_under_traffic())
-`ADL_REG_TEST(5, test_regs_reset_mid_access())
-
-task automatic run_reg_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "regs_reset_values": reg_selected = 1;
-    "regs_access_types": reg_selected = 2;
-    "regs_counters": reg_selected = 3;
-    "regs_under_traffic": reg_selected = 4;
-    "regs_reset_mid_access": reg_selected = 5;
-    default: found = 1'b0;
-  endcase
-endtask
+`ADL_TEST(regs_reset_values, test_regs_reset_values())
+`ADL_TEST(regs_access_types, test_regs_access_types())
+`ADL_TEST(regs_counters, test_regs_counters())
+`ADL_TEST(regs_under_traffic, test_regs_under_traffic())
+`ADL_TEST(regs_reset_mid_access, test_regs_reset_mid_access())

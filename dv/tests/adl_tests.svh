@@ -2031,88 +2031,37 @@ task automatic test_reset_mid_traffic();
   finish_test();
 endtask
 
-// Each test runs in a process of its own. Inlined into one process, the tests made a single
-// generated function that took the C++ compiler most of the build.
-int unsigned plain_selected = 0;
-
-`define ADL_PLAIN_TEST(number, call) initial begin wait (plain_selected == number); call; end
-
-`ADL_PLAIN_TEST(1, test_smoke())
-`ADL_PLAIN_TEST(2, test_reset_first_access())
-`ADL_PLAIN_TEST(3, test_link_credit_start())
-`ADL_PLAIN_TEST(4, test_miss_behind_writeback())
-`ADL_PLAIN_TEST(5, test_store_upgrade_shared())
-`ADL_PLAIN_TEST(6, test_load_hit_latency())
-`ADL_PLAIN_TEST(7, test_inplace_stream())
-`ADL_PLAIN_TEST(8, test_copy_stream())
-`ADL_PLAIN_TEST(9, test_random_hit_stream())
-`ADL_PLAIN_TEST(10, test_streaming_miss())
-`ADL_PLAIN_TEST(11, test_snoop_flood())
-`ADL_PLAIN_TEST(12, test_fill_error_waiters())
-`ADL_PLAIN_TEST(13, test_fence_order())
-`ADL_PLAIN_TEST(14, test_control_error_ops())
-`ADL_PLAIN_TEST(15, test_regs_access())
-`ADL_PLAIN_TEST(16, test_random(1'b0))
-`ADL_PLAIN_TEST(17, test_random(1'b1))
-`ADL_PLAIN_TEST(18, test_load_replay_younger_store())
-`ADL_PLAIN_TEST(19, test_hit_under_miss())
-`ADL_PLAIN_TEST(20, test_miss_merge_line())
-`ADL_PLAIN_TEST(21, test_drain_starvation())
-`ADL_PLAIN_TEST(22, test_warmup_spread())
-`ADL_PLAIN_TEST(23, test_snoop_outcomes())
-`ADL_PLAIN_TEST(24, test_snoop_vs_drain())
-`ADL_PLAIN_TEST(25, test_store_forwarding())
-`ADL_PLAIN_TEST(26, test_store_line_contention())
-`ADL_PLAIN_TEST(27, test_protocol_errored_upgrade())
-`ADL_PLAIN_TEST(28, test_protocol_writeback_credits())
-`ADL_PLAIN_TEST(29, test_protocol_read_before_ack())
-`ADL_PLAIN_TEST(30, test_reset_lost_data())
-`ADL_PLAIN_TEST(31, test_load_vs_pressure_drain())
-`ADL_PLAIN_TEST(32, test_wait_pool_full())
-`ADL_PLAIN_TEST(33, test_snoop_vs_victim())
-`ADL_PLAIN_TEST(34, test_reset_mid_traffic())
-
-task automatic run_test(string name);
-  case (name)
-    "smoke": plain_selected = 1;
-    "reset_first_access": plain_selected = 2;
-    "link_credit_start": plain_selected = 3;
-    "miss_behind_writeback": plain_selected = 4;
-    "store_upgrade_shared": plain_selected = 5;
-    "load_hit_latency": plain_selected = 6;
-    "inplace_stream": plain_selected = 7;
-    "copy_stream": plain_selected = 8;
-    "random_hit_stream": plain_selected = 9;
-    "streaming_miss": plain_selected = 10;
-    "snoop_flood": plain_selected = 11;
-    "fill_error_waiters": plain_selected = 12;
-    "fence_order": plain_selected = 13;
-    "control_error_ops": plain_selected = 14;
-    "regs_access": plain_selected = 15;
-    "random_plain": plain_selected = 16;
-    "random_reset": plain_selected = 17;
-    "load_replay_younger_store": plain_selected = 18;
-    "hit_under_miss": plain_selected = 19;
-    "miss_merge_line": plain_selected = 20;
-    "drain_starvation": plain_selected = 21;
-    "warmup_spread": plain_selected = 22;
-    "snoop_outcomes": plain_selected = 23;
-    "snoop_vs_drain": plain_selected = 24;
-    "store_forwarding": plain_selected = 25;
-    "store_line_contention": plain_selected = 26;
-    "protocol_errored_upgrade": plain_selected = 27;
-    "protocol_writeback_credits": plain_selected = 28;
-    "protocol_read_before_ack": plain_selected = 29;
-    "reset_lost_data": plain_selected = 30;
-    "load_vs_pressure_drain": plain_selected = 31;
-    "wait_pool_full": plain_selected = 32;
-    "snoop_vs_victim": plain_selected = 33;
-    "reset_mid_traffic": plain_selected = 34;
-    default: begin
-      bit found;
-      run_tx_test(name, found);
-      if (!found) run_reg_test(name, found);
-      if (!found) fail($sformatf("unknown test %s", name));
-    end
-  endcase
-endtask
+`ADL_TEST(smoke, test_smoke())
+`ADL_TEST(reset_first_access, test_reset_first_access())
+`ADL_TEST(link_credit_start, test_link_credit_start())
+`ADL_TEST(miss_behind_writeback, test_miss_behind_writeback())
+`ADL_TEST(store_upgrade_shared, test_store_upgrade_shared())
+`ADL_TEST(load_hit_latency, test_load_hit_latency())
+`ADL_TEST(inplace_stream, test_inplace_stream())
+`ADL_TEST(copy_stream, test_copy_stream())
+`ADL_TEST(random_hit_stream, test_random_hit_stream())
+`ADL_TEST(streaming_miss, test_streaming_miss())
+`ADL_TEST(snoop_flood, test_snoop_flood())
+`ADL_TEST(fill_error_waiters, test_fill_error_waiters())
+`ADL_TEST(fence_order, test_fence_order())
+`ADL_TEST(control_error_ops, test_control_error_ops())
+`ADL_TEST(regs_access, test_regs_access())
+`ADL_TEST(random_plain, test_random(1'b0))
+`ADL_TEST(random_reset, test_random(1'b1))
+`ADL_TEST(load_replay_younger_store, test_load_replay_younger_store())
+`ADL_TEST(hit_under_miss, test_hit_under_miss())
+`ADL_TEST(miss_merge_line, test_miss_merge_line())
+`ADL_TEST(drain_starvation, test_drain_starvation())
+`ADL_TEST(warmup_spread, test_warmup_spread())
+`ADL_TEST(snoop_outcomes, test_snoop_outcomes())
+`ADL_TEST(snoop_vs_drain, test_snoop_vs_drain())
+`ADL_TEST(store_forwarding, test_store_forwarding())
+`ADL_TEST(store_line_contention, test_store_line_contention())
+`ADL_TEST(protocol_errored_upgrade, test_protocol_errored_upgrade())
+`ADL_TEST(protocol_writeback_credits, test_protocol_writeback_credits())
+`ADL_TEST(protocol_read_before_ack, test_protocol_read_before_ack())
+`ADL_TEST(reset_lost_data, test_reset_lost_data())
+`ADL_TEST(load_vs_pressure_drain, test_load_vs_pressure_drain())
+`ADL_TEST(wait_pool_full, test_wait_pool_full())
+`ADL_TEST(snoop_vs_victim, test_snoop_vs_victim())
+`ADL_TEST(reset_mid_traffic, test_reset_mid_traffic())

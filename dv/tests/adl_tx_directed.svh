@@ -3002,48 +3002,30 @@ task automatic test_tx_abort_releases_read();
   finish_test();
 endtask
 
-initial begin
-  wait (test_go);
-  if (claim_test("tx_error_upgrade_r")) test_tx_error_upgrade_r();
-end
-
-initial begin
-  wait (test_go);
-  if (claim_test("tx_abort_releases_read")) test_tx_abort_releases_read();
-end
-
-initial begin
-  wait (test_go);
-  if (claim_test("tx_error_upgrade_reread")) test_tx_error_upgrade_reread();
-end
-
-task automatic run_tx_directed(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "tx_snoop_commit_cycle": test_tx_snoop_commit_cycle();
-    "tx_fill_after_abort": test_tx_fill_after_abort();
-    "tx_snoop_clean_wb": test_tx_snoop_clean_wb();
-    "tx_interrupt": test_tx_interrupt();
-    "tx_dr1": test_tx_dr1();
-    "tx_dr2": test_tx_dr2();
-    "tx_dr3": test_tx_dr3();
-    "tx_dr4": test_tx_dr4();
-    "tx_dr5": test_tx_dr5();
-    "tx_dr8": test_tx_dr8();
-    "tx_nesting": test_tx_nesting();
-    "tx_explicit_abort": test_tx_explicit_abort();
-    "tx_capacity_abort": test_tx_capacity_abort();
-    "tx_aborted_stale": test_tx_aborted_stale();
-    "tx_begin_commit_race": test_tx_begin_commit_race();
-    "tx_late_wbclean_ack": test_tx_late_wbclean_ack();
-    "tx_load_vs_inval": test_tx_load_vs_inval();
-    "tx_sig_dirty_r_victim": test_tx_sig_dirty_r_victim();
-    "tx_sig_clean_r_victim": test_tx_sig_clean_r_victim();
-    "tx_fill_error_store": test_tx_fill_error_store();
-    "tx_sig_evict_no_abort": test_tx_sig_evict_no_abort();
-    "tx_sig_conflict": test_tx_sig_conflict();
-    "tx_sig_false_positive": test_tx_sig_false_positive();
-    "tx_sig_clear_race": test_tx_sig_clear_race();
-    default: found = 1'b0;
-  endcase
-endtask
+`ADL_TEST(tx_error_upgrade_r, test_tx_error_upgrade_r())
+`ADL_TEST(tx_abort_releases_read, test_tx_abort_releases_read())
+`ADL_TEST(tx_error_upgrade_reread, test_tx_error_upgrade_reread())
+`ADL_TEST(tx_snoop_commit_cycle, test_tx_snoop_commit_cycle())
+`ADL_TEST(tx_fill_after_abort, test_tx_fill_after_abort())
+`ADL_TEST(tx_snoop_clean_wb, test_tx_snoop_clean_wb())
+`ADL_TEST(tx_interrupt, test_tx_interrupt())
+`ADL_TEST(tx_dr1, test_tx_dr1())
+`ADL_TEST(tx_dr2, test_tx_dr2())
+`ADL_TEST(tx_dr3, test_tx_dr3())
+`ADL_TEST(tx_dr4, test_tx_dr4())
+`ADL_TEST(tx_dr5, test_tx_dr5())
+`ADL_TEST(tx_dr8, test_tx_dr8())
+`ADL_TEST(tx_nesting, test_tx_nesting())
+`ADL_TEST(tx_explicit_abort, test_tx_explicit_abort())
+`ADL_TEST(tx_capacity_abort, test_tx_capacity_abort())
+`ADL_TEST(tx_aborted_stale, test_tx_aborted_stale())
+`ADL_TEST(tx_begin_commit_race, test_tx_begin_commit_race())
+`ADL_TEST(tx_late_wbclean_ack, test_tx_late_wbclean_ack())
+`ADL_TEST(tx_load_vs_inval, test_tx_load_vs_inval())
+`ADL_TEST(tx_sig_dirty_r_victim, test_tx_sig_dirty_r_victim())
+`ADL_TEST(tx_sig_clean_r_victim, test_tx_sig_clean_r_victim())
+`ADL_TEST(tx_fill_error_store, test_tx_fill_error_store())
+`ADL_TEST(tx_sig_evict_no_abort, test_tx_sig_evict_no_abort())
+`ADL_TEST(tx_sig_conflict, test_tx_sig_conflict())
+`ADL_TEST(tx_sig_false_positive, test_tx_sig_false_positive())
+`ADL_TEST(tx_sig_clear_race, test_tx_sig_clear_race())

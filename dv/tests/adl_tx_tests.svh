@@ -651,37 +651,9 @@ task automatic test_random_tx(bit with_resets);
   finish_test();
 endtask
 
-initial begin
-  wait (test_go);
-  if (claim_test("tx_model_smoke")) test_tx_model_smoke();
-end
-
-initial begin
-  wait (test_go);
-  if (claim_test("tx_commit_latency")) test_tx_commit_latency();
-end
-
-initial begin
-  wait (test_go);
-  if (claim_test("tx_conflict_latency")) test_tx_conflict_latency();
-end
-
-initial begin
-  wait (test_go);
-  if (claim_test("tx_power_mix")) test_tx_power_mix();
-end
-
-initial begin
-  wait (test_go);
-  if (claim_test("random_tx")) test_random_tx(1'b0);
-end
-
-initial begin
-  wait (test_go);
-  if (claim_test("random_tx_reset")) test_random_tx(1'b1);
-end
-
-task automatic run_tx_test(input string name, output bit found);
-  run_tx_directed(name, found);
-  if (!found) start_claimed_test(found);
-endtask
+`ADL_TEST(tx_model_smoke, test_tx_model_smoke())
+`ADL_TEST(tx_commit_latency, test_tx_commit_latency())
+`ADL_TEST(tx_conflict_latency, test_tx_conflict_latency())
+`ADL_TEST(tx_power_mix, test_tx_power_mix())
+`ADL_TEST(random_tx, test_random_tx(1'b0))
+`ADL_TEST(random_tx_reset, test_random_tx(1'b1))
