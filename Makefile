@@ -131,7 +131,9 @@ build/tb/%/Vtb_top: $(RTL_SOURCES) $(TB_SOURCES) $$(if $$(findstring -only,$$*),
 	    { if (test) tests++; else other++ } END { exit !(tests > other) }' $$dir/$$class.cpp \
 	    && echo $$class >> $$dir/cold.list || echo $$class >> $$dir/hot.list; \
 	done; \
-	[ -s $$dir/cold.list ] || { echo "build: no test process found in the generated C++ of $*"; exit 1; }; \
+	touch $$dir/cold.list; \
+	[ -s $$dir/cold.list ] || [[ $* == *-only ]] \
+	  || { echo "build: no file of test processes found in the generated C++ of $*"; exit 1; }; \
 	make -C $$dir -f Vtb_top.mk -j $(NPROC) VM_CLASSES_FAST="$$(cat $$dir/hot.list)" \
 	  VM_CLASSES_SLOW="$$(classes VM_CLASSES_SLOW) $$(cat $$dir/cold.list)" \
 	  OPT_FAST=$(TB_OPT) OPT_SLOW=$(TB_OPT_TESTS) OPT_GLOBAL=$(TB_OPT) >> $$log 2>&1 \
@@ -388,10 +390,10 @@ coverage:
 	    for (i = 1; i <= n; i++) { \
 	      split(field[i], pair, "\002"); \
 	      if (pair[1] == "f") file = pair[2]; else if (pair[1] == "l") line = pair[2]; \
-	      else if (pair[1] == "h") scope = pair[2]; \
+	      else if (pair[1] == "h") scope = pair[2]; else if (pair[1] == "o") label = pair[2]; \
 	    } \
 	    sub(/^.*\/rtl\//, "rtl/", file); point = file ":" line; \
-	    points[point] = 1; builds[point] = builds[point] " " FILENAME; where[point] = scope; \
+	    points[point] = 1; where[point] = label ", " scope; \
 	    if (count > 0) hit[point] = 1 \
 	  } \
 	  END { \

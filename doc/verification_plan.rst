@@ -563,14 +563,43 @@ Transactions
 
 All tests run in ``make test``.
 
+Running the tests
+=================
+
+Each top-level test is a task of ``tb_top``, kept in one of the files under
+``dv/tests`` that ``tb_top`` includes. A line ``ADL_TEST(name, call)`` at the
+end of the file registers the test as an initial block of its own, which makes
+the call when the run is started with ``+test=name``. A new test therefore
+needs its task, one ``ADL_TEST`` line and a line in ``dv/tests/tests.list``
+with its name, seed and build (``base``, ``sig`` or ``both``). A new file of
+tests is included in ``tb_top`` beside the others. The tests must stay in
+separate processes because Verilator inlines every task that a process calls.
+A single process that runs every test compiles into one C++ function that the
+compiler cannot optimize in reasonable time.
+
+``make test`` builds one binary per build with every test and runs the list
+``NPROC`` runs at a time. The generated C++ files that hold mostly test
+processes are compiled without optimization (``TB_OPT_TESTS``) and the rest,
+that is the design, the bus models and the checkers, with ``-O2``
+(``TB_OPT``). ``TESTS="name ..."`` runs only the named tests, and with
+``TB_ONLY=1`` the binaries are built with only those tests compiled in, as the
+mutant runner does. ``COVERAGE=1`` builds the binaries with line, branch and
+cover point coverage and makes every top-level run write its data for ``make
+coverage``.
+
 Cover points
 ============
 
 The points of the plain path are concurrent cover properties at the end of
 the module that holds their signals, with labels starting ``c_``. ``make
-coverage`` runs the test list on both builds and fails while any of them is
-never hit, and when any run writes no coverage data, as a failed or
-timed-out run does. The status column gives the module and the result of that target.
+coverage`` measures the top-level tests on both builds from the data of
+``make test COVERAGE=1``. It fails when a build has less than 90% of its RTL
+lines or branches covered, when a cover point is hit in neither build, and
+when a run writes no coverage data, as a crashed or timed-out run does. A
+point that cannot be reached is removed from the RTL rather than excluded.
+Lines and branches left out of the figures are listed with their reasons in
+``dv/tb/coverage_exclusions.txt``. The status column gives the module and the
+result of that target.
 The replays of a load are counted over consecutive C1 cycles in which it loses
 its way, starting with its first C1 cycle.
 

@@ -8,6 +8,7 @@ table=dv/mutants/mutants.tsv
 out=build/mutants
 cpus=$(nproc)
 jobs=${MUTANT_JOBS:-$(( cpus / 2 > 0 ? cpus / 2 : 1 ))}
+build_jobs=$(( cpus / jobs > 0 ? cpus / jobs : 1 ))
 timeout=${MUTANT_TIMEOUT:-900}
 
 [ -f "$table" ] || { echo "mutants: $table is missing"; exit 1; }
@@ -33,7 +34,9 @@ if [ "${1:-}" = "--one" ]; then
   else
     NEW_TEXT="$new" awk -v target="$line" 'NR == target { print ENVIRON["NEW_TEXT"]; next } { print }' \
       "$file" > "$dir/$file"
-    make -C "$dir" --no-print-directory test TESTS="$test" TEST_TIMEOUT="$timeout" > "$dir.log" 2>&1
+    # the top-level testbench is built with the named test only
+    make -C "$dir" --no-print-directory test TESTS="$test" TB_ONLY=1 NPROC="$build_jobs" \
+      TEST_TIMEOUT="$timeout" > "$dir.log" 2>&1
     results=$dir/build/test/results
     # a failing run kills, a missing binary or a wall-clock time-out does not
     if [ ! -s "$results" ]; then
