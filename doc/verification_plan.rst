@@ -632,7 +632,7 @@ its way, starting with its first C1 cycle.
        which D1 or D2 releases the draining one.
      - ``adl_pipe_sbuf``, hit
    * - Load-wait pool full
-     - ``adl_miss_wait``, never hit
+     - ``adl_miss_wait``, hit
    * - Overlay table full
      - ``adl_miss_wait``, hit
    * - Eight MSHRs busy, miss held behind a write-back

@@ -86,6 +86,46 @@ make test
 | `make synth` | synthesis and timing of both builds at both corners |
 | `make pnr` | layout (see below) |
 
+CI (`.ci/run`) runs `make lint`, `make elab`, `make test COVERAGE=1`,
+`make coverage COVERAGE_RUN=0`, `make formal` and `make mutants`, and prints
+the time of each step and of the whole run. The tests run once.
+`make test COVERAGE=1` runs the same list as `make test` with the top-level
+binaries built for coverage, and `make coverage COVERAGE_RUN=0` measures the
+data of that run. On its own, `make coverage` runs `make test COVERAGE=1`
+first. It needs 90% of the RTL lines and branches in each build, every cover
+point hit in at least one build and data from every run. Lines and branches
+that are left out are listed with their reasons in
+`dv/tb/coverage_exclusions.txt`, which is empty.
+
+The top-level testbench is one binary per build. Verilator inlines every task
+into the test process that calls it, so the generated files that hold mostly
+test processes are compiled without optimization and the rest with `-O2`.
+The times below were measured with `NPROC=3` on an 8-core machine shared with
+other jobs (load average 10 to 22), so they are longer than on an idle one.
+CPU time is the sum over all processes.
+
+| Step | Wall | CPU | Make target |
+| --- | --- | --- | --- |
+| Build of `Vtb_top`, adl-base | 773 s | 787 s | `make build/tb/base/Vtb_top NPROC=3` |
+| Build of `Vtb_top`, adl-sig | 723 s | not measured | `make test NPROC=3` |
+| Build of `Vtb_top` with coverage, adl-base | 536 s | not measured | `make test NPROC=3 COVERAGE=1` |
+| Build of `Vtb_top` with coverage, adl-sig | 650 s | not measured | `make test NPROC=3 COVERAGE=1` |
+| The 210 top-level runs of both builds, binaries already built | 472 s | 933 s | `make test NPROC=3 TESTS="..."` |
+| Both coverage builds and the 210 top-level runs | 2,096 s | 3,083 s | `make test NPROC=3 COVERAGE=1 TESTS="..."` |
+| Coverage figures from that run | 6 s | 6 s | `make coverage COVERAGE_RUN=0` |
+
+`TESTS="..."` names every top-level test of `dv/tests/tests.list`, so the
+unit testbenches were neither built nor run in these measurements. The 210
+runs take 1,399 s when their wall times are added up without coverage and
+2,717 s with it.
+
+Coverage of the top-level tests (`make coverage COVERAGE_RUN=0`):
+
+| Build | Lines | Branches | Cover points hit |
+| --- | --- | --- | --- |
+| adl-base | 1,907 of 1,934 (98.6%) | 837 of 846 (98.9%) | 120 of 124 in either build |
+| adl-sig | 1,934 of 1,958 (98.8%) | 849 of 856 (99.2%) | |
+
 ## Measured results
 
 | Target | Figure | Measured | Make target |
@@ -142,8 +182,11 @@ Protocol models (`make model MODEL_THREADS=2`, outside CI):
   rarely helps.
 - `make pnr` and the gate-level simulation from unknown state have not been
   run.
-- `make coverage` was not run on this release. Its last figures (97.1% of
-  lines, 96.5% of branches) are from the plain path before transactions.
+- `make coverage` fails because four cover points are hit in neither build:
+  `c_error_read_set_held` and `c_rechoose_copy` in `adl_miss_fill`,
+  `c_copy_refused_line` in `adl_miss_wb` and `c_tag_gang_inval_drain` in
+  `adl_tag`. No test has been written for them yet. Lines and branches are
+  above 90% in both builds (see Tests).
 - Loads waiting for a fill are answered from the load-wait pool lowest index
   first, not oldest first.
 - The load replay bound of 5 cycles holds under drain pressure only. Snoop
@@ -157,7 +200,5 @@ Protocol models (`make model MODEL_THREADS=2`, outside CI):
   the WR_CLEAN).
 - The mutants drawn for the transactional units hit none of the `adl_tag`
   lines that set or clear R and W.
-- `make test` took 26 minutes in the last local CI run on 8 cores (with
-  synthesis running beside it), above the ten minutes aimed at, because the
-  testbench is built unoptimized (an optimized build takes over 30 minutes)
-  and each of the 32 random tests runs 100,000 cycles on both builds.
+- `.ci/run` has not been timed whole since the testbench is built
+  optimized. The figures in Tests come from a shared machine.
