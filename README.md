@@ -110,6 +110,7 @@ CPU time is the sum over all processes.
 | Build of `Vtb_top`, adl-sig | 723 s | not measured | `make test NPROC=3` |
 | Build of `Vtb_top` with coverage, adl-base | 536 s | not measured | `make test NPROC=3 COVERAGE=1` |
 | Build of `Vtb_top` with coverage, adl-sig | 650 s | not measured | `make test NPROC=3 COVERAGE=1` |
+| Build of `Vtb_top` with `random_plain` only, adl-base and adl-sig | 107 s and 123 s | not measured | `make test NPROC=3 TB_ONLY=1 TESTS=random_plain` |
 | The 210 top-level runs of both builds, binaries already built | 472 s | 933 s | `make test NPROC=3 TESTS="..."` |
 | Both coverage builds and the 210 top-level runs | 2,096 s | 3,083 s | `make test NPROC=3 COVERAGE=1 TESTS="..."` |
 | Coverage figures from that run | 6 s | 6 s | `make coverage COVERAGE_RUN=0` |
