@@ -235,5 +235,5 @@ task automatic test_protocol_clean_copy_order();
   finish_test();
 endtask
 
-`ADL_PLAIN_TEST(35, test_snoop_vs_load_hit())
-`ADL_PLAIN_TEST(36, test_protocol_clean_copy_order())
+`ADL_TEST(snoop_vs_load_hit, test_snoop_vs_load_hit())
+`ADL_TEST(protocol_clean_copy_order, test_protocol_clean_copy_order())
