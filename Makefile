@@ -21,6 +21,11 @@ TESTS ?=
 
 SLANG_FLAGS := -Wextra -Werror --error-limit 0 -q
 
+# repeated testbench builds (mutant copies above all) share one compiler cache when ccache is
+# installed, because most of their generated C++ does not change between builds
+export OBJCACHE := $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/sim/*.sv rtl/*.f)
 TB_SOURCES := $(shell find dv/tb dv/tests -type f -name "*.sv*" 2>/dev/null)
 UNIT_NAMES := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
