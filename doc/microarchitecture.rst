@@ -22,9 +22,8 @@ Units
      - Owns
    * - ``adl_pipe``
      - Load pipeline C0 to C3, store accept, the 8-entry merging store buffer,
-       store-to-load forwarding, drain pipeline D0 and D1 with the drain
-       queue, the load response port and the ordering of fill responses
-       into it.
+       store-to-load forwarding, drain pipeline D0 to D2, the load response
+       port and the ordering of fill responses into it.
    * - ``adl_tag``
      - The two tag macros, the MESI, R, W and pseudo-LRU flops, tag compare,
        gang clear and gang invalidate, tag-macro enable count.
@@ -88,20 +87,16 @@ Each data macro serves one access per cycle, in this order:
 
 1. snoop data read,
 2. fill and victim engine,
-3. load read, or a forced drain,
+3. load read, or an urgent drain,
 4. drain.
 
-The drain has one read and one write request per cycle, on different ways. A
-queued drain that is not forced is chosen only on a way that the load of the
-same cycle does not read, so it never makes the load replay. Only the oldest
-queued drain of a way counts lost cycles, which are the cycles in which it
-was refused or the load read its way. It is forced once it has lost two
-cycles since its last grant (``dr_data_urgent``), or one cycle while six or
-more store-buffer entries are occupied (``dr_data_pressure``). A forced
-drain takes its port whatever the load does, and goes ahead of the load,
-which replays C1 in the next cycle. A load that has replayed twice in a row
-(``ld_data_urgent``) goes ahead of a drain that raises only
-``dr_data_pressure`` (see `Replay bound`_).
+A drain is urgent when its D1 read or its D2 write has lost its way two cycles
+in a row (``dr_data_urgent``). Both drain requests then go ahead of the load,
+which replays C1 in the next cycle. While six or more store-buffer entries are
+occupied (``dr_data_pressure``), the drain also goes ahead of the load, but
+only until the load has replayed twice in a row (``ld_data_urgent``). From then
+on the load goes first, so a steady store stream cannot hold a load in C1 (see
+`Replay bound`_).
 
 Tag copy 0 serves a fill tag write first and loads second. A load refused copy
 0 stays in C0 for that cycle. Tag copy 1 serves the snoop lookup first, then
@@ -182,14 +177,11 @@ provided that no snoop data read and no fill or victim access takes its way
 while it is in C1. Without contention the response comes two cycles after the
 first C1 cycle. The five cycles are a cycle in which a fill response takes the
 response slot, which can happen only in the load's first C1 cycle, two cycles
-lost to drains, the cycle of the read, and C2. Only the oldest queued drain
-of a way can be forced, and its count of lost cycles restarts with each
-grant, while every younger drain of the way keeps a count of zero. After a
-forced drain has taken the load's way, the oldest drain of that way has
-therefore lost no cycle and is not forced, so a load loses its way to drains
-at most once in a row and the bound keeps a cycle in hand. ``tb_pipe``
-checks the bound on every load that meets the condition, and checks that no
-load loses its way to drains twice in a row under occupancy.
+lost to drains, the cycle of the read, and C2. A drain stage becomes urgent
+only after losing two cycles, and the D1 read is asked only while D2 is free,
+so in the cycle in which the load becomes urgent no drain stage is urgent and
+the load wins its way. ``tb_pipe`` checks the bound on every load that meets
+the condition.
 
 Stores and the store buffer
 ===========================
@@ -209,12 +201,6 @@ is full, when it is eight cycles old, when four or more entries are occupied,
 or when a ``CtrlFence``, ``CtrlBegin`` or ``CtrlCommit`` waits for the buffer.
 An entry is not picked while it rests (see `Drain pipeline`_).
 
-An open entry that becomes eligible by age, occupancy or a waiting control
-operation is picked in that same cycle, and a store of that cycle still
-merges into it. A full mask is seen only at the end of the cycle, so such an
-entry is picked in the next cycle. Without contention a partial store under
-occupancy is then written five cycles after its acceptance.
-
 Forwarding merges, in age order, the bytes of all entries of the load's row,
 including entries being drained. An entry leaves the buffer only after its row
 has been written, so a load finds a store in the buffer, in the line, or in
@@ -233,71 +219,31 @@ Drain pipeline
      - The oldest eligible entry that is not waiting on an MSHR is picked,
        and tag copy 1 is read.
    * - D1
-     - Tags are compared with the MESI and W flops. An E or M hit enters the
-       drain queue, which waits in D1 while the queue is full. A
+     - Tags are compared with the MESI and W flops. On an E or M hit the row
+       is read unless the mask is full or the row buffer holds it. A
        transactional store needs E, or M with W set, and asks for a clean
        copy on M with W clear. A miss, or an S hit, is handed to
        ``adl_miss`` as RD_UNIQUE, with the way of the S copy and the
        transactional flag, and the entry waits for that MSHR.
-   * - Queue
-     - Four slots, each holding the entry, its way, its read or write phase,
-       the merged row and a count of lost cycles. A slot whose mask is not
-       full reads its row, merges the entry over it in the cycle the row
-       returns and then writes it. A slot with a full mask only writes. The
-       write is granted only while the state flops still show E or M, with
-       the same rule for a transactional store. The line then becomes M,
-       for a transactional store W is set, and the entry is freed.
+   * - D2
+     - The state flops are checked again, with the same rule for a
+       transactional store. The merged row is written, the line becomes M
+       and, for a transactional store, W is set. The entry is freed.
 
-Each cycle one queued read and one queued write are issued, on different
-ways. A forced drain (see `Macro priorities`_) goes first, oldest first.
-Otherwise the oldest queued drain whose way is free of the load, of the
-other port and of a forced drain is chosen. A conflict on one way therefore
-holds only the drains of that way, and drains of one way may overtake each
-other, because the store buffer never has two entries of one row in the
-drain pipeline. A queued write waits while a load in C0 or C1 holds its
-entry (``drain_block``), because the entry may have taken a store in the
-cycle in which it was picked.
-
-On the random hit stream the block carries 0.96 loads and 0.90 stores per
-cycle on both builds (``make test``, ``random_hit_stream``), short of the
-target of one load and one store per cycle. A partial store needs a queued
-read and a queued write, and the drain has one port of each, so both ports
-must issue in every cycle. A cycle in which every waiting read or write is on
-the load's way, or on the way of the other port, is lost to the drain, and
-the store buffer then fills. The in-place and copy streams carry one load and
-one store per cycle, because their stores fill whole rows and need no read.
-
-A slot is cancelled, and its entry returns to the store buffer to be picked
-again, when its line is no longer E or M in its way, when a transactional
-slot finds M with W clear, and when the snoop in S2 or a victim invalidation
-takes its set and way. The cancel is kept in the slot until its entry is
-released through the write release, which no write uses in that cycle, so a
-refill of the way can never revive it. A write granted while the snoop of its
-line is in S1 completes, and the snoop then reads its data. The abort edge
-cancels every drain in D0, D1 and the queue, and no drain request is raised
-in the abort cycle.
-
-Drain bound
------------
-
-Against loads on its way in every cycle, the oldest queued drain of a way
-loses at most two cycles before it is forced, for its read and again for its
-write. Its row is therefore written at most six cycles after its D1 cycle,
-provided that no snoop data read, fill or victim access takes the way and no
-older forced drain of another way takes the port. A lone partial store is
-picked by age eight cycles after acceptance, so its row is written at most 16
-cycles after acceptance. ``tb_pipe`` checks both figures against a stream of
-back-to-back loads on the store's way. Each older drain of the same way in
-the queue adds its own read and write to the wait of a younger one.
+A drain is cancelled and retried from D0 when its line is no longer E or M in
+the same way at D2, and when the snoop in S2 downgrades or invalidates its
+line in the D2 cycle. A drain in D2 while the snoop of its line is in S1
+completes, and the snoop then reads its data. Two drains to the same way
+alternate between the read of one and the write of the other. The abort edge
+cancels every drain in D0 to D2, and no drain request is raised in the abort
+cycle.
 
 A transactional store never writes an M line whose W is clear, because the
 home node must keep the line's value from before the transaction. Such a
 drain raises ``dr_clean_valid`` in D1, and ``adl_miss`` makes a clean copy
 (four row reads into a write-back entry and WR_CLEAN) when it takes the
-request. The drain is cancelled whether the request is taken or not. It does
-not ask while a drain of the same line is queued, because that drain would
-write a row that the copy may already have read, and is cancelled instead.
-The line stays M until the WB_ACK of the copy turns it E, and the next pass of the
+request. The drain is cancelled whether the request is taken or not. The line
+stays M until the WB_ACK of the copy turns it E, and the next pass of the
 entry writes the row and sets W. While ``adl_miss`` raises ``dr_clean_busy``
 for the D1 line, every drain to the line, plain or transactional, is
 cancelled. This keeps the copy complete, and it keeps a plain store that

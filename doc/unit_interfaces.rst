@@ -96,9 +96,9 @@ Drain pipe and tag copy 1
        ``dr_tag_req``
    * - ``dr_write_valid``, ``dr_write_set``, ``dr_write_way``, ``dr_write_tx``
      - pipe to tag
-     - queued drain write: the line becomes M, the pseudo-LRU is updated, and
-       W is set when ``dr_write_tx`` is high. Raised only in the cycle in
-       which the row write is granted.
+     - D2 write: the line becomes M, the pseudo-LRU is updated, and W is set
+       when ``dr_write_tx`` is high. Raised only in the cycle in which the
+       row write is granted.
 
 Snoop pipe and tags
 -------------------
@@ -188,22 +188,18 @@ it. Read data reflects the row before any write granted in the same cycle.
    * - ``dr_data_rd_req``, ``dr_data_rd_way``, ``dr_data_rd_row``,
        ``dr_data_rd_gnt``, ``dr_data_rdata``
      - pipe to data
-     - queued drain read for the merge, data in the next cycle
+     - D1 drain read for the merge, data in D2
    * - ``dr_data_wr_req``, ``dr_data_wr_way``, ``dr_data_wr_row``,
        ``dr_data_wdata``, ``dr_data_wr_gnt``
      - pipe to data
-     - queued drain row write, never on the way of the drain read of the
-       same cycle. The way and the row of both requests depend on the way
-       of ``ld_data_req``, because a drain that is not forced avoids it.
+     - D2 row write. Between the two drain requests the write goes first.
    * - ``dr_data_urgent``
      - pipe to data
-     - a forced request comes from a drain that has lost two cycles since
-       its last grant
+     - the drain has lost its way two cycles in a row
    * - ``dr_data_pressure``
      - pipe to data
-     - six or more store-buffer entries are occupied and a forced request is
-       raised. The drain goes ahead of a load unless ``ld_data_urgent`` is
-       high.
+     - six or more store-buffer entries are occupied. The drain goes ahead
+       of a load unless ``ld_data_urgent`` is high.
    * - ``ld_data_urgent``
      - pipe to data
      - the load in C1 has replayed two cycles in a row. It goes ahead of a
@@ -355,7 +351,7 @@ Pipe and snoop unit
      - a drain in D1, transactional when ``dr_d1_tx`` is high
    * - ``dr_d2_valid``, ``dr_d2_line``, ``dr_d2_tx``
      - pipe to snoop
-     - a queued drain whose row write is granted this cycle. A snoop in S1 that
+     - a drain whose row write is granted this cycle. A snoop in S1 that
        matches it treats the line as M, and as W when ``dr_d2_tx`` is high.
    * - ``ld_c1_tx_valid``, ``ld_c1_line``, ``ld_c2_tx_valid``, ``ld_c2_line``
      - pipe to snoop
@@ -363,9 +359,9 @@ Pipe and snoop unit
    * - ``snp_s2_valid``, ``snp_s2_set``, ``snp_s2_way``, ``snp_s2_inval``
      - snoop to pipe
      - S2 changes the state of that line this cycle, to I when
-       ``snp_s2_inval`` is high. A drain in D1 or the queue to the same set
-       and way is cancelled and retried, and a load in C1 treats the way as
-       a miss when it is invalidated.
+       ``snp_s2_inval`` is high. A drain in D2 or D1 to the same set and way
+       is cancelled and retried, and a load in C1 treats the way as a miss
+       when it is invalidated.
 
 Snoop unit and miss unit
 ------------------------
@@ -415,7 +411,7 @@ Transaction control
        store-buffer entry drains without waiting to merge
    * - ``sb_empty``
      - pipe to txc
-     - the store buffer is empty and no drain is in D0, D1 or the queue
+     - the store buffer is empty and no drain is in D0 to D2
    * - ``tx_active``
      - txc to pipe, miss, regs
      - state ACTIVE. Loads and stores accepted now are transactional.

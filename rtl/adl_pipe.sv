@@ -331,9 +331,6 @@ module adl_pipe
       .victim_inval_valid_i(victim_inval_valid_i),
       .victim_inval_set_i  (victim_inval_set_i),
       .victim_inval_way_i  (victim_inval_way_i),
-      .ld_data_req_i       (ld_data_req_o),
-      .ld_data_way_i       (ld_data_way_o),
-      .drain_block_i       (drain_block),
       .tx_abort_i          (tx_abort_i),
       .busy_o              (drain_busy)
   );

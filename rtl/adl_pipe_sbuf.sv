@@ -150,20 +150,14 @@ module adl_pipe_sbuf
   assign close_all = drain_req_i || occupied >= CountWidth'(CloseOccupancy);
 
   // drain pick: the oldest closed entry with no older entry of its row left
-  // An open entry that closes on occupancy or age is picked in its closing cycle.
-  // A store of that cycle still merges into it, because the drain reads the entry
-  // only from the next cycle on, and the drain holds its write while a waiting load
-  // has the entry blocked.
-  logic [Entries-1:0] closing;
   logic [Entries-1:0] eligible;
   logic [Entries-1:0] oldest;
   logic [Entries-1:0] pick_sel;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      closing[i] = state_q[i] == EntryOpen && (close_all || age_q[i] == AgeLimit);
-      eligible[i] = (state_q[i] == EntryClosed || closing[i]) && rest_q[i] == '0 &&
-          !(|wait_for_q[i]) && !drain_block_i[i];
+      eligible[i] = state_q[i] == EntryClosed && rest_q[i] == '0 && !(|wait_for_q[i]) &&
+          !drain_block_i[i];
     end
     for (int i = 0; i < Entries; i++) begin
       oldest[i] = eligible[i];
@@ -209,9 +203,7 @@ module adl_pipe_sbuf
           end
         end
         EntryOpen: begin
-          if (pick_sel[i]) begin
-            state_d[i] = EntryDrain;
-          end else if (close_all || age_q[i] == AgeLimit || &(mask_q[i] | (write_sel[i] ? st_mask : '0)))
+          if (close_all || age_q[i] == AgeLimit || &(mask_q[i] | (write_sel[i] ? st_mask : '0)))
           begin
             state_d[i] = EntryClosed;
           end
@@ -453,8 +445,8 @@ module adl_pipe_sbuf
 
   a_pick_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pick_valid_o |-> state_q[pick_entry_o] == EntryClosed || closing[pick_entry_o])
-  else $error("drain picked an entry that is not closed or closing");
+                   pick_valid_o |-> state_q[pick_entry_o] == EntryClosed)
+  else $error("drain picked an entry that is not closed");
 
   a_pick_in_row_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !pick_order_broken)
@@ -532,12 +524,6 @@ module adl_pipe_sbuf
 
   c_sb_abort_with_entries :
   cover property (@(posedge clk_i) disable iff (!rst_ni) tx_abort_i && !empty_o);
-
-  c_sb_pick_closing :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) |(pick_sel & closing));
-
-  c_sb_merge_closing_pick :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) |(pick_sel & closing & merge_sel));
 
   // entry 0 is the usual first allocation
   c_sb_rest_picked :

@@ -12,7 +12,8 @@ cover: depth 12
 smtbmc yices
 
 [script]
-# the drain-busy term of sb_empty_o adds nothing to the store-buffer state
+# the drain-busy term of sb_empty_o adds nothing to the store-buffer state,
+# which is the reason a mutant of that term is waived in the mutant table
 read_slang fv_assert.sv fv_assume.sv fv_cover.sv
 read_slang --ignore-assertions --top fv_busy adl_pkg.sv adl_pipe_sbuf.sv adl_pipe_load.sv adl_pipe_drain.sv adl_pipe.sv fv_busy.sv
 prep -top fv_busy

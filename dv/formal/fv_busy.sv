@@ -101,57 +101,27 @@ module fv_busy
   always_ff @(posedge clk_i) first_q <= 1'b0;
   fv_assume u_reset_first (.cond_i(!first_q || !rst_ni));
 
-  logic d0, d1;
-  logic [2:0] e0, e1;
-  logic [3:0] q;
-  logic [3:0][2:0] qe;
+  logic d0, d1, d2;
+  logic [2:0] e0, e1, e2;
   assign d0 = u_dut.u_drain.d0_valid_q;
   assign d1 = u_dut.u_drain.d1_valid_q;
+  assign d2 = u_dut.u_drain.d2_valid_q;
   assign e0 = u_dut.u_drain.d0_entry_q;
   assign e1 = u_dut.u_drain.d1_entry_q;
-  assign q  = u_dut.u_drain.slot_valid_q;
-  assign qe = u_dut.u_drain.slot_entry_q;
+  assign e2 = u_dut.u_drain.d2_entry_q;
 
-  // every drain stage and queue slot holds its own entry, and that entry is in EntryDrain (3)
-  logic slots_ok;
-  always_comb begin
-    slots_ok = 1'b1;
-    for (int s = 0; s < 4; s++) begin
-      if (q[s] && u_dut.u_sbuf.state_q[qe[s]] != 3'd3) slots_ok = 1'b0;
-      if (q[s] && d0 && qe[s] == e0) slots_ok = 1'b0;
-      if (q[s] && d1 && qe[s] == e1) slots_ok = 1'b0;
-      for (int t = 0; t < 4; t++) begin
-        if (s != t && q[s] && q[t] && qe[s] == qe[t]) slots_ok = 1'b0;
-      end
-    end
-  end
-
+  // every drain stage holds its own entry, and that entry is in EntryDrain (3)
   fv_assert p_d0_entry (.rst_ni(rst_ni), .cond_i(!d0 || u_dut.u_sbuf.state_q[e0] == 3'd3));
   fv_assert p_d1_entry (.rst_ni(rst_ni), .cond_i(!d1 || u_dut.u_sbuf.state_q[e1] == 3'd3));
+  fv_assert p_d2_entry (.rst_ni(rst_ni), .cond_i(!d2 || u_dut.u_sbuf.state_q[e2] == 3'd3));
   fv_assert p_d0_d1 (.rst_ni(rst_ni), .cond_i(!(d0 && d1) || e0 != e1));
-  fv_assert p_slots (.rst_ni(rst_ni), .cond_i(slots_ok));
+  fv_assert p_d0_d2 (.rst_ni(rst_ni), .cond_i(!(d0 && d2) || e0 != e2));
+  fv_assert p_d1_d2 (.rst_ni(rst_ni), .cond_i(!(d1 && d2) || e1 != e2));
 
-  // allocation order of the valid slots is a strict total order
-  logic slot_order_ok;
-  always_comb begin
-    slot_order_ok = 1'b1;
-    for (int a = 0; a < 4; a++) begin
-      if (u_dut.u_drain.slot_older_q[a][a]) slot_order_ok = 1'b0;
-      for (int b = 0; b < 4; b++) begin
-        if (a != b && q[a] && q[b] &&
-            u_dut.u_drain.slot_older_q[a][b] == u_dut.u_drain.slot_older_q[b][a]) slot_order_ok = 1'b0;
-        for (int c = 0; c < 4; c++) begin
-          if (q[a] && q[b] && q[c] && u_dut.u_drain.slot_older_q[a][b] &&
-              u_dut.u_drain.slot_older_q[b][c] && !u_dut.u_drain.slot_older_q[a][c]) slot_order_ok = 1'b0;
-        end
-      end
-    end
-  end
-  fv_assert p_slot_order (.rst_ni(rst_ni), .cond_i(slot_order_ok));
-
-  // so the drain-busy term of sb_empty_o never changes it
-  fv_assert p_busy_not_empty (.rst_ni(rst_ni), .cond_i(!(d0 || d1 || (|q)) || !u_dut.sb_empty));
-  fv_assert p_busy_redundant (.rst_ni(rst_ni), .cond_i(sb_empty_o == u_dut.sb_empty));
+  // the original and the m25 expression of busy give the same sb_empty_o
+  fv_assert p_busy_not_empty (.rst_ni(rst_ni), .cond_i(!(d0 || d1 || d2) || !u_dut.sb_empty));
+  fv_assert p_m25_same (.rst_ni(rst_ni),
+      .cond_i(sb_empty_o == (u_dut.sb_empty & ~((d0 & d1) | d2))));
 
   // allocation order of the valid entries is a strict total order
   logic [7:0] v;
@@ -177,10 +147,9 @@ module fv_busy
   logic drained_q;
   always_ff @(posedge clk_i) begin
     if (!rst_ni) drained_q <= 1'b0;
-    else if (u_dut.u_drain.written) drained_q <= 1'b1;
+    else if (d2 && u_dut.u_drain.d2_written) drained_q <= 1'b1;
   end
-  fv_cover c_all_stages (.rst_ni(rst_ni), .cond_i(d0 && d1 && (|q)));
-  fv_cover c_two_queued (.rst_ni(rst_ni), .cond_i((q & (q - 4'd1)) != '0));
+  fv_cover c_all_stages (.rst_ni(rst_ni), .cond_i(d0 && d1 && d2));
   fv_cover c_empty_after_drain (.rst_ni(rst_ni), .cond_i(drained_q && sb_empty_o));
-  fv_cover c_d1_only (.rst_ni(rst_ni), .cond_i(d1 && !d0 && q == '0));
+  fv_cover c_d1_only (.rst_ni(rst_ni), .cond_i(d1 && !d0 && !d2));
 endmodule

@@ -441,10 +441,6 @@ module tb_pipe;
   end
 
   // every macro access must name a valid way that holds the line of the request
-  line_t dr_rd_line;
-
-  assign dr_rd_line = line_t'(dut.u_drain.slot_row[dut.u_drain.rd_slot] >> RowSelWidth);
-
   always @(posedge clk) begin
     if (rst_n) begin
       if (ld_data_req && (mesi_q[line_set(
@@ -457,11 +453,11 @@ module tb_pipe;
         fail("load read of a way that does not hold its line");
       end
       if (dr_data_rd_req && (!(mesi_q[line_set(
-              dr_rd_line
+              dr_d1_line
           )][dr_data_rd_way] inside {MesiE, MesiM}) || tag_q[line_set(
-              dr_rd_line
+              dr_d1_line
           )][dr_data_rd_way] != line_tag(
-              dr_rd_line
+              dr_d1_line
           ))) begin
         fail("drain read of a way that does not own its line");
       end
@@ -1139,7 +1135,7 @@ module tb_pipe;
       int e1;
       int e2;
       e1 = int'(dut.u_drain.d1_entry_q);
-      e2 = int'(dut.u_drain.d2_release_entry_o);
+      e2 = int'(dut.u_drain.d2_entry_q);
       if (mshr_done_valid) begin
         for (int e = 0; e < Cfg.StoreBufferEntries; e++) begin
           if (tb_waiting[e] && tb_mshr[e] == int'(mshr_done_id)) begin
@@ -1279,9 +1275,6 @@ module tb_pipe;
   int bound_checked;
   int bound_worst;
   int urgent_load_grants;
-  int drain_run[LoadIds];
-  int drain_run_worst;
-  int drain_over_load;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1306,15 +1299,6 @@ module tb_pipe;
           c1_tracked[id] = 1'b1;
           c1_disturbed[id] = 1'b0;
           c1_missed[id] = 1'b0;
-          drain_run[id] = 0;
-        end
-        // refusals with ld_ok set are losses to a drain
-        if (ld_data_req && !ld_data_gnt && ld_ok) begin
-          drain_run[id]++;
-          drain_over_load++;
-          if (drain_run[id] > drain_run_worst) drain_run_worst = drain_run[id];
-        end else if (ld_data_req) begin
-          drain_run[id] = 0;
         end
         if ((ld_data_req && !ld_ok) ||
             (dr_data_wr_req && !dr_wr_ok && dr_data_wr_way == ld_data_way) ||
@@ -1725,8 +1709,7 @@ module tb_pipe;
     load(dw_of(line, 3), 8'hf0);
     wait_loads(20);
     if (n_ld_req_cycles != reads) fail("fully forwarded load enabled a data macro");
-    // the youngest of two entries of one row wins, with no earlier drain left to hold the way
-    drain_all(40);
+    // the youngest of two entries of one row wins
     force_dr_deny = 1'b1;
     p_tag1_gnt = 0;
     store(dw_of(line, 6), 8'h01, 64'h0000_0000_0000_0011);
@@ -2075,44 +2058,16 @@ module tb_pipe;
       fail("drain starved behind a hit stream");
     end
     wait_loads(20);
-    // with six entries occupied a drain goes ahead of the load after one lost cycle
+    // six occupied entries make the first drain request urgent
     clear_counters();
     p_tag1_gnt = 0;
     for (int r = 0; r < 4; r++) store(dw_of(line, 2 * r), 8'h02, 64'h1100);
     for (int r = 0; r < 2; r++) store(dw_of(other, 2 * r), 8'h02, 64'h2200);
-    begin
-      bit pressure_seen;
-      pressure_seen = 1'b0;
-      fork
-        begin
-          for (int i = 0; i < 16; i++) begin
-            ld_req_valid = 1'b1;
-            ld_req.id = LoadIdWidth'(free_id());
-            ld_req.addr = dw_of(line, 1 + 2 * (i % 4));
-            ld_req.be = 8'hff;
-            do begin
-              @(posedge clk);
-              #1;
-            end while (!ld_accept_seen);
-            @(negedge clk);
-          end
-          ld_req_valid = 1'b0;
-        end
-        begin
-          steps(3);
-          p_tag1_gnt = 1000;
-        end
-        begin
-          for (int i = 0; i < 40; i++) begin
-            @(posedge clk);
-            if ((dr_data_rd_req || dr_data_wr_req) && dr_data_pressure && !dr_data_urgent) begin
-              pressure_seen = 1'b1;
-            end
-          end
-        end
-      join
-      if (!pressure_seen) fail("drain with six entries occupied raised no pressure");
-    end
+    steps(2);
+    p_tag1_gnt = 1000;
+    while (!dr_data_rd_req) step();
+    if (!dr_data_pressure) fail("drain with six entries occupied raised no pressure");
+    if (dr_data_urgent) fail("drain urgent before it lost its way");
     end_test(200);
   endtask
 
@@ -2429,8 +2384,6 @@ module tb_pipe;
     bound_checked = 0;
     bound_worst = 0;
     urgent_load_grants = 0;
-    drain_run_worst = 0;
-    drain_over_load = 0;
     high_cycles = 0;
     stores = 0;
     for (int i = 0; i < 600; i++) begin
@@ -2463,24 +2416,20 @@ module tb_pipe;
     idle_core();
     end_test(400);
     $display(
-        "[%0d] pressure: %0d loads within the bound (worst %0d), %0d losses to drains (at most %0d in a row), %0d stores, %0d cycles with six entries",
-        cycle, bound_checked, bound_worst, drain_over_load, drain_run_worst, stores, high_cycles);
+        "[%0d] pressure: %0d loads within the bound (worst %0d), %0d urgent grants, %0d stores, %0d cycles with six entries",
+        cycle, bound_checked, bound_worst, urgent_load_grants, stores, high_cycles);
     if (high_cycles < 400) fail("the store stream did not keep six entries occupied");
     if (bound_checked < 100) fail("too few loads answered under occupancy");
-    // only the oldest drain of a way goes ahead, and its count restarts with each grant
-    if (drain_over_load < 100) fail("drains under occupancy rarely went ahead of a load");
-    if (drain_run_worst > 1) fail("a load lost its way to drains twice in a row");
+    if (urgent_load_grants == 0) fail("no load needed its urgency");
   endtask
 
-  // DR3: an abort cancels a transactional drain to an E line in D0, D1 or the queue,
-  // where it waits for its read or for its write
+  // DR3: an abort cancels a transactional drain to an E line in D0, D1 or D2
   task automatic test_abort_drain_stages();
-    string stage_names[4] = '{"D0", "D1", "the queue before its read", "the queue before its write"};
-    for (int stage = 0; stage < 4; stage++) begin
+    for (int stage = 0; stage < 3; stage++) begin
       line_t line;
       int writes;
       bit seen;
-      start_test($sformatf("abort with a transactional drain in %s", stage_names[stage]));
+      start_test($sformatf("abort with a transactional drain in D%0d", stage));
       line = make_line(50 + stage, 13);
       preload(line, MesiE);
       step();
@@ -2488,25 +2437,19 @@ module tb_pipe;
       // keep the drain in the wanted stage
       case (stage)
         0: p_tag1_gnt = 0;
-        2: p_dr_rd_gnt = 0;
-        3: p_dr_wr_gnt = 0;
-        default: ;
+        1: p_dr_rd_gnt = 0;
+        default: p_dr_wr_gnt = 0;
       endcase
       store(dw_of(line, 3), 8'h3c, 64'h0000_7777_7777_0000);
       drain_req = 1'b1;
       seen = 1'b0;
       for (int i = 0; i < 40 && !seen; i++) begin
         step();
-        case (stage)
-          0: seen = dut.u_drain.d0_valid_q;
-          1: seen = dut.u_drain.d1_valid_q;
-          2: seen = |(dut.u_drain.slot_valid_q & ~dut.u_drain.slot_write_q);
-          default: seen = |(dut.u_drain.slot_valid_q & dut.u_drain.slot_write_q);
-        endcase
+        seen = stage == 0 ? dut.u_drain.d0_valid_q :
+            stage == 1 ? dut.u_drain.d1_valid_q : dut.u_drain.d2_valid_q;
       end
-      if (!seen) fail($sformatf("drain never reached %s", stage_names[stage]));
-      // d1 lasts one cycle here, so the abort falls in it
-      if (stage != 1) steps(2);
+      if (!seen) fail($sformatf("drain never reached D%0d", stage));
+      steps(2);
       writes = n_dr_write;
       tx_abort_now(1'b0);
       drain_req = 1'b0;
@@ -2514,207 +2457,13 @@ module tb_pipe;
       if (!sb_empty) fail("abort left an entry or a drain");
       if (tx_busy) fail("transactional work reported after the abort");
       steps(12);
-      if (n_dr_write != writes) fail($sformatf("drain in %s wrote after the abort", stage_names[stage]));
+      if (n_dr_write != writes) fail($sformatf("drain in D%0d wrote after the abort", stage));
       if (mesi_q[13][way_of(line)] != MesiE || wbit_q[13][way_of(line)]) begin
         fail("line changed by the aborted drain");
       end
       load(dw_of(line, 3), 8'hff);
       end_test(200);
     end
-  endtask
-
-  // drain queue
-  longint queue_cycle_of[line_t];
-
-  always @(posedge clk) begin
-    if (rst_n && dut.u_drain.d1_to_queue && !queue_cycle_of.exists(dut.u_drain.d1_line)) begin
-      queue_cycle_of[dut.u_drain.d1_line] = longint'(cycle);
-    end
-  end
-
-  task automatic load_stream(input line_t line, input int count);
-    for (int i = 0; i < count; i++) begin
-      ld_req_valid = 1'b1;
-      ld_req.id = LoadIdWidth'(free_id());
-      ld_req.addr = dw_of(line, 1 + 2 * (i % 4));
-      ld_req.be = 8'hff;
-      do begin
-        @(posedge clk);
-        #1;
-      end while (!ld_accept_seen);
-      @(negedge clk);
-    end
-    ld_req_valid = 1'b0;
-  endtask
-
-  task automatic wait_queued(input line_t line, input bit for_write, input int limit);
-    bit seen;
-    seen = 1'b0;
-    for (int i = 0; i < limit && !seen; i++) begin
-      step();
-      for (int q = 0; q < 4; q++) begin
-        if (dut.u_drain.slot_valid_q[q] && !dut.u_drain.slot_dead_q[q] &&
-            dut.u_drain.slot_write_q[q] == for_write &&
-            line_t'(dut.u_drain.slot_row[q] >> RowSelWidth) == line) begin
-          seen = 1'b1;
-        end
-      end
-    end
-    if (!seen) fail($sformatf("drain of line %0h never waited in the queue", line));
-  endtask
-
-  // a drain held on its way by loads lets the drain of another way go ahead
-  task automatic test_queue_other_way();
-    line_t held;
-    line_t free;
-    start_test("a drain held on its way lets another way's drain go ahead");
-    held = make_line(40, 20);
-    free = make_line(41, 21);
-    preload(held, MesiE);
-    preload(free, MesiE);
-    step();
-    if (way_of(held) == way_of(free)) $fatal(1, "the two lines share a way");
-    write_cycle_of.delete();
-    drain_over_load = 0;
-    drain_run_worst = 0;
-    store(dw_of(held, 2), 8'h0f, 64'h0000_0000_1357_9bdf);
-    store(dw_of(free, 4), 8'hf0, 64'h2468_ace0_0000_0000);
-    fork
-      load_stream(held, 24);
-      begin
-        step();
-        drain_req = 1'b1;
-      end
-    join
-    drain_req = 1'b0;
-    wait_write(held, 40);
-    wait_write(free, 40);
-    if (write_cycle_of[free] >= write_cycle_of[held]) begin
-      fail($sformatf("the younger drain on a free way wrote in cycle %0d, not before the held one in %0d",
-                     write_cycle_of[free], write_cycle_of[held]));
-    end
-    // only the held drain's read and write may go ahead of a load
-    if (drain_over_load > 2) fail($sformatf("%0d load cycles lost to drains", drain_over_load));
-    end_test(200);
-  endtask
-
-  // A queued drain whose line a snoop or a victim takes writes nothing in that cycle
-  // or later, and goes round again as a miss. The write would be granted in the cycle.
-  task automatic test_queued_line_taken(input bit by_victim);
-    line_t line;
-    int set;
-    int way;
-    int writes;
-    int misses;
-    start_test($sformatf("queued drain whose line is taken by a %s", by_victim ? "victim" : "snoop"));
-    line = make_line(42 + int'(by_victim), 22);
-    set = 22;
-    preload(line, MesiM);
-    step();
-    way = way_of(line);
-    p_dr_wr_gnt = 0;
-    store(dw_of(line, 5), 8'h0f, 64'h0000_0000_5a5a_a5a5);
-    drain_req = 1'b1;
-    wait_queued(line, 1'b1, 40);
-    writes = n_dr_write;
-    misses = n_dr_miss;
-    force dr_wr_ok = 1'b1;
-    if (by_victim) begin
-      force victim_inval_valid = 1'b1;
-      force victim_inval_set = SetWidth'(set);
-      force victim_inval_way = WayWidth'(way);
-    end else begin
-      force snp_pick_shared = 1'b0;
-      force snp_s2_valid = 1'b1;
-      force snp_s2_set = SetWidth'(set);
-      force snp_s2_way = WayWidth'(way);
-    end
-    @(posedge clk);
-    #1;
-    if (by_victim) begin
-      write_back(set, way);
-      mesi_q[set][way] = MesiI;
-      release victim_inval_valid;
-      release victim_inval_set;
-      release victim_inval_way;
-    end else begin
-      release snp_s2_valid;
-      release snp_s2_set;
-      release snp_s2_way;
-      release snp_pick_shared;
-    end
-    release dr_wr_ok;
-    p_dr_wr_gnt = 1000;
-    if (n_dr_write != writes) fail("queued drain wrote in the cycle its line was taken");
-    drain_all(100);
-    if (n_dr_miss == misses) fail("the drain did not go round again as a miss");
-    end_test(200);
-  endtask
-
-  // two entries of one row drain in age order, also when the older waits in the queue
-  task automatic test_queue_row_order();
-    line_t line;
-    int writes;
-    start_test("entries of one row drain in age order through the queue");
-    line = make_line(45, 23);
-    preload(line, MesiE);
-    step();
-    writes = n_dr_write;
-    p_dr_wr_gnt = 0;
-    store(dw_of(line, 4), 8'h0f, 64'h0000_0000_1111_1111);
-    drain_req = 1'b1;
-    wait_queued(line, 1'b1, 40);
-    drain_req = 1'b0;
-    store(dw_of(line, 4), 8'h3c, 64'h0000_2222_2222_0000);
-    store(dw_of(line, 5), 8'h01, 64'h33);
-    steps(12);
-    if (n_dr_write != writes) fail("a drain wrote while its port was refused");
-    if (dut.u_drain.d0_valid_q || dut.u_drain.d1_valid_q) fail("the younger entry of the row was picked");
-    p_dr_wr_gnt = 1000;
-    drain_all(60);
-    if (n_dr_write != writes + 2) fail($sformatf("%0d row writes, expected 2", n_dr_write - writes));
-    end_test(200);
-  endtask
-
-  // Against back-to-back loads on its way, with no snoop or fill on that way, a drain
-  // that is the only one of its way is written at most six cycles after its D1 cycle,
-  // and a lone partial store at most 16 cycles after its acceptance.
-  localparam int unsigned QueueBound = 6;
-  localparam int unsigned LoneStoreBound = 16;
-
-  task automatic test_drain_bound();
-    line_t line;
-    longint unsigned accepted;
-    start_test("drain bound against loads on its way");
-    for (int trial = 0; trial < 4; trial++) begin
-      line = make_line(46 + trial, 24 + trial);
-      preload(line, trial % 2 == 0 ? MesiE : MesiM);
-      write_cycle_of.delete();
-      queue_cycle_of.delete();
-      fork
-        load_stream(line, 40);
-        begin
-          steps(3 + trial);
-          store(dw_of(line, 2 * trial), 8'h10 << trial, 64'(trial) << (8 * (4 + trial)));
-          accepted = st_accept_cycle;
-        end
-      join
-      wait_write(line, 40);
-      if (!queue_cycle_of.exists(line)) begin
-        fail("the drain never entered the queue");
-      end else if (write_cycle_of[line] - queue_cycle_of[line] > longint'(QueueBound)) begin
-        fail($sformatf("drain written %0d cycles after D1, the bound is %0d",
-                       write_cycle_of[line] - queue_cycle_of[line], QueueBound));
-      end
-      if (write_cycle_of[line] - longint'(accepted) > longint'(LoneStoreBound)) begin
-        fail($sformatf("lone store written %0d cycles after acceptance, the bound is %0d",
-                       write_cycle_of[line] - longint'(accepted), LoneStoreBound));
-      end
-      $display("[%0d] drain bound: written %0d cycles after D1, %0d after acceptance", cycle,
-               write_cycle_of[line] - queue_cycle_of[line], write_cycle_of[line] - longint'(accepted));
-      wait_loads(40);
-    end
-    end_test(200);
   endtask
 
   // ABORTED: stores are dropped, loads are answered without R
@@ -3117,11 +2866,6 @@ module tb_pipe;
     test_urgency();
     test_load_pressure();
     test_abort_drain_stages();
-    test_queue_other_way();
-    test_queued_line_taken(1'b0);
-    test_queued_line_taken(1'b1);
-    test_queue_row_order();
-    test_drain_bound();
     test_aborted_store();
     test_tx_loads();
     test_tx_drain_states();
@@ -3148,9 +2892,9 @@ module tb_pipe;
     $display("tb_pipe: load valid %0b ready %0b, store valid %0b ready %0b, tx %0b%0b, empty %0b",
              ld_req_valid, ld_req_ready, st_req_valid, st_req_ready, tx_active, tx_aborted,
              sb_empty);
-    $display("tb_pipe: hold %0b c1 %0b, d0 %0b d1 %0b queue %b, entries %p", dut.u_load.hold_valid_q,
+    $display("tb_pipe: hold %0b c1 %0b, d0 %0b d1 %0b d2 %0b, entries %p", dut.u_load.hold_valid_q,
              dut.u_load.c1_valid_q, dut.u_drain.d0_valid_q, dut.u_drain.d1_valid_q,
-             dut.u_drain.slot_valid_q, dut.u_sbuf.state_q);
+             dut.u_drain.d2_valid_q, dut.u_sbuf.state_q);
     $fatal(1, "tb_pipe: watchdog at cycle %0d", cycle);
   end
 
