@@ -237,3 +237,48 @@ rule is now part of `Interface <interface.rst>`__ or `Microarchitecture
      - fixed
      - ``fill_error_waiters``, ``protocol_errored_upgrade``, ``tb_miss``
        fill-error checks
+
+Review of the closure work
+==========================
+
+A code review of the complete block, both builds, found the cases below.
+
+.. list-table:: Review of the complete block
+   :header-rows: 1
+   :widths: 4 34 11 27 12 12
+
+   * - No.
+     - Failing case
+     - Severity
+     - Resolution
+     - Status
+     - Covered by
+   * - 1
+     - Random hit addresses, one load and one store offered per cycle. The
+       drain reads its row in D1 and writes it in D2, and about a quarter of
+       those cycles fall on the way that the load reads in C1. The drain
+       pipe holds, the store buffer fills, and the block carries 0.74 loads
+       and 0.86 stores per cycle.
+     - target missed
+     - A way-tagged queue of four drains behind the tag compare was built,
+       in which a busy way holds only its own drains. It carried 0.96 loads
+       and 0.90 stores per cycle, still short, because a partial store needs
+       a row read and a row write and the queue issues one of each per
+       cycle. It was taken out again, because ``load_replay_younger_store``
+       no longer reached its replay case and ``reset_mid_traffic`` lost one
+       of its setup conditions. The earlier drain stays, and the miss is a
+       known issue.
+     - open
+     - ``random_hit_stream``
+   * - 2
+     - A fill that grants S but installs E, or snoop data sent by a block
+       that is no longer owner, breaks the single-writer rule, and no proof
+       looked for it.
+     - verification gap
+     - A SymbiYosys proof over ``adl_l1`` in its smallest configuration
+       checks one free line against the grants seen at the fabric port. It
+       is bounded to depth 16, where a line first reaches E at step 15, so
+       only the E and M rule is reached by the solver. The same rules run as
+       concurrent assertions on every line in every top-level test.
+     - built
+     - ``make formal`` (``single_writer``), every top-level test
