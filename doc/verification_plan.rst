@@ -911,7 +911,7 @@ Other checks
        stated depth or reached all its cover points.
      - exists
    * - ``make mutants``
-     - 47 one-line RTL faults, each run against the test that should catch
+     - 63 one-line RTL faults, each run against the test that should catch
        it. See `Mutants`_.
      - exists
    * - ``make synth``, ``make pnr``
@@ -1038,15 +1038,20 @@ no verdict and fails the target. At most two survivors can be waived, each
 with a written reason in the table. One is waived (m25, an equivalent
 mutant of the drain busy flag).
 
-The table holds 47 rows. Six rows (m18, m19, m20, m22, m26 and m28) were
+The table holds 63 rows. Six rows (m18, m19, m20, m22, m26 and m28) were
 removed because their lines were rewritten for transactions. Rows m31 to
 m53 cover the transactional logic and were drawn unit by unit from
 ``adl_txc`` (6), ``adl_tag`` (6), ``adl_snoop`` (6), ``adl_sig`` (1) and
-``adl_regs`` (4). They name the unit testbench, so they need no top-level
-build. The draw hit the gang invalidate and the conflict check, but none of
-the ``adl_tag`` lines that set and clear the R and W bits.
+``adl_regs`` (4). Rows m54 to m69 were drawn with ``draw.py --regions tx``
+from named line ranges: the lines of ``adl_tag`` that set and clear R and W,
+the gang clear and gang invalidate in ``adl_txc``, the signature insert,
+probe and clear, the commit masking in ``adl_snoop`` and the capacity and
+error aborts in ``adl_miss_fill``. Those ranges hold only six control lines,
+so all six were drawn and ten datapath lines make up the rest. Every row
+names a unit testbench except m10, so the table needs no top-level build
+beyond that one.
 
-.. list-table:: Mutant results (``make mutants``, all 47 rows)
+.. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
    :widths: 30 30 40
 
@@ -1056,3 +1061,6 @@ the ``adl_tag`` lines that set and clear the R and W bits.
    * - m01 to m53 (47 rows)
      - unit testbenches, ``random_plain`` for m10
      - 46 killed, m25 survived (waived), none without a verdict
+   * - m54 to m69 (16 rows)
+     - ``tb_tag``, ``tb_txc``, ``tb_snoop``, ``tb_sig``, ``tb_miss``
+     - 16 killed
