@@ -59,3 +59,28 @@ Verilator has no unknown values, so this part shows function only.
 | `GLS_SIMULATORS` | `icarus verilator` | Simulators to run |
 | `GLS_TESTS` | the four tests above | Top-level tests for Verilator |
 | `GLS_TIMEOUT` | 3600 | Wall-clock limit of one simulation, in seconds |
+
+## Results
+
+Netlists of `make synth` on this branch, run on a shared machine.
+
+| Check | adl-base | adl-sig |
+| --- | --- | --- |
+| Reset flops and clock-gate latch known after each reset | 5,699 of 5,699 | 7,747 of 7,747 |
+| Flops without reset, unknown after the power-on reset | 8,112 of 8,112, all datapath | 8,112 of 8,112, all datapath |
+| Data, response and register checks of the harness | 38 passed | 38 passed |
+| Macro accesses with unknown controls after the first release | 0 | 0 |
+| Control outputs unknown after reset | none | none |
+| Payload outputs unknown after link-up | `req_o` and `dat_o`, see below | `req_o` and `dat_o`, see below |
+| Verilator: `smoke`, `tx_commit_latency`, `tx_conflict_latency`, `reset_mid_traffic` | passed | passed |
+
+The Icarus run fails its output check in both builds. `req_o` (43 bits) and
+`dat_o` (517 bits) come from the payload registers of the fabric unit, which
+have no reset, so they are unknown from link-up until the first REQ (23
+cycles in this run) and the first DAT out beat (111 cycles). Their valids are
+low in all those cycles. No other output carries an unknown bit after reset.
+
+One Icarus run takes about 2 minutes per build. The Verilator testbench takes
+15 to 26 minutes to compile per build and is kept while its sources are
+unchanged, and its four tests take 1 to 2 minutes. `make gls` therefore stays
+outside CI.
