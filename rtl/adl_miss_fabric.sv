@@ -164,12 +164,18 @@ module adl_miss_fabric
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (req_load) begin
-      req_q <= req_next;
-    end
-    if (snp_load || wb_load) begin
-      dat_q <= dat_next;
+  // the payloads are reset too, so no output pin is unknown after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+      dat_q <= '0;
+    end else begin
+      if (req_load) begin
+        req_q <= req_next;
+      end
+      if (snp_load || wb_load) begin
+        dat_q <= dat_next;
+      end
     end
   end
 
