@@ -156,9 +156,8 @@ completes from edge 2 with reset values.
 
 The contents of the SRAM macros and of datapath flops without reset are
 don't-care after reset. Line state is held in reset flops, so no sweep of the
-arrays follows a reset. Every output port is known from the assertion of
-``rst_ni`` on, and the REQ and DAT out payloads are zero until their first
-message.
+arrays follows a reset. Every output port is known after reset, and the
+REQ and DAT out payloads are zero until their first message.
 
 Core port
 =========
