@@ -79,6 +79,8 @@ The Icarus run fails its output check in both builds. `req_o` (43 bits) and
 have no reset, so they are unknown from link-up until the first REQ (23
 cycles in this run) and the first DAT out beat (111 cycles). Their valids are
 low in all those cycles. No other output carries an unknown bit after reset.
+Those two registers have had a reset since this run, and the gate-level run
+has not been repeated on a netlist with it.
 
 One Icarus run takes about 2 minutes per build. The Verilator testbench takes
 15 to 26 minutes to compile per build and is kept while its sources are
