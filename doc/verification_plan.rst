@@ -545,6 +545,24 @@ Transactions
        drops it, and every held request completes without a WR_CLEAN.
      -
      - exists
+   * - ``tx_error_commit_hold``
+     - An upgrade left open by an explicit abort, then a transaction that
+       reads the S copy and commits. The errored fill is released from 8
+       cycles before to 12 cycles after the COMMIT. An early fill aborts
+       with ``CauseCapacity``, and a fill that lands in the two commit
+       cycles drops the S copy while the commit completes. The sweep must
+       give both outcomes, and the copy misses afterwards in every run.
+     -
+     - exists
+   * - ``tx_copy_rechoose``
+     - A fill into a set of eight dirty lines against a transactional store
+       to its learned victim, the store issued 0 to 48 cycles after the load
+       and every run started from reset. A clean copy taken as the victim
+       is chosen makes the victim engine choose again. Every run commits
+       with one write-back, and the sweep must give both an evicted and a
+       copied victim.
+     -
+     - exists
    * - ``tx_capacity_abort``
      - Eviction of W lines, and of R lines in adl-base.
      -

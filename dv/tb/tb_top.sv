@@ -432,6 +432,7 @@ module tb_top
   `include "adl_reg_tests.svh"
   `include "adl_tests.svh"
   `include "adl_plan_tests.svh"
+  `include "adl_cover_tests.svh"
 
   initial begin
     longint unsigned seed;
