@@ -102,9 +102,13 @@ task automatic error_commit_case(line_t x, int offset, string what, output bit c
     committed = 1'b1;
     fill_first = failed_at < seen_ctrl[control+3].answered;
   end
-  info($sformatf("%s: errored fill in cycle %0d, COMMIT accepted in cycle %0d and answered in cycle %0d, %s", what,
-                 failed_at, seen_ctrl[control+3].accepted, seen_ctrl[control+3].answered,
-                 committed ? "committed" : "aborted"));
+  if (seen_ctrl.size() > control + 3) begin
+    info($sformatf("%s: errored fill in cycle %0d, COMMIT accepted in cycle %0d and answered in cycle %0d, %s", what,
+                   failed_at, seen_ctrl[control+3].accepted, seen_ctrl[control+3].answered,
+                   committed ? "committed" : "aborted"));
+  end else begin
+    info($sformatf("%s: errored fill in cycle %0d, aborted before the COMMIT was presented", what, failed_at));
+  end
 
   // the dropped copy misses and reads the old value
   core_sees(x, old_value, what, missed);
@@ -193,11 +197,14 @@ task automatic test_tx_copy_rechoose();
     written = 0;
     /*verilator unroll_disable*/
     foreach (lines[i]) if (count_reqs(lines[i], ReqWrBack, start) != 0) written++;
-    if (written != 1) fail($sformatf("%s: %0d lines of the set written back for one fill", what, written));
+
+    // an evicted victim misses for the store, and its refill can evict one more line
     if (count_reqs(victim, ReqWrBack, start) != 0) begin
       fill_first++;
+      if (written > 2) fail($sformatf("%s: %0d lines of the set written back for two fills", what, written));
     end else if (count_reqs(victim, ReqWrClean, start) != 0) begin
       copy_first++;
+      if (written != 1) fail($sformatf("%s: %0d lines of the set written back for one fill", what, written));
     end else begin
       fail($sformatf("%s: the victim was neither written back nor copied", what));
     end
