@@ -558,9 +558,10 @@ Transactions
      - A fill into a set of eight dirty lines against a transactional store
        to its learned victim, the store issued 0 to 48 cycles after the load
        and every run started from reset. A clean copy taken as the victim
-       is chosen makes the victim engine choose again. Every run commits
-       with one write-back, and the sweep must give both an evicted and a
-       copied victim.
+       is chosen makes the victim engine choose again. Every run commits.
+       A copied victim leaves one write-back in the set, and an evicted one
+       at most two because the store refills it. The sweep must give both
+       outcomes.
      -
      - exists
    * - ``tx_capacity_abort``
