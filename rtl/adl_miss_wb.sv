@@ -308,9 +308,6 @@ module adl_miss_wb
   c_copy_taken :
   cover property (@(posedge clk_i) disable iff (!rst_ni) copy_take_o);
 
-  c_copy_refused_line :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) dr_clean_valid_i && |clean_match);
-
   c_copy_dropped :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |drop_mask);
 

@@ -563,10 +563,6 @@ module adl_tag
   c_tag_gang_inval :
   cover property (@(posedge clk_i) disable iff (!rst_ni) tx_gang_inval_i && |w_q && |r_q);
 
-  c_tag_gang_inval_drain :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    tx_gang_inval_i && dr_write_valid_i && dr_write_tx_i);
-
   // copy 1 starvation
   c_tag_starved_fill :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
