@@ -267,6 +267,28 @@ model:
 
 # synthesis and layout
 
+include syn/blocks/partition.mk
+
+.PHONY: budgets pnr-report
+
+# the layout runs one flow job at a time on NUM_CORES cores
+NUM_CORES ?= 4
+PNR_BUILD ?= base
+build_blocks = $(ADL_SHARED_BLOCKS) $(ADL_BUILD_BLOCKS) $(if $(filter sig,$(1)),$(ADL_SIG_BLOCKS))
+PNR_BLOCKS := $(call build_blocks,$(PNR_BUILD))
+SYN_LIBS = $(wildcard $(PLATFORM_DIR)/lib/NLDM/*SS*.lib*) $(MACRO_LIBS)
+
+# a hardened block is laid out with its own configuration; a block that both
+# builds share goes to the variant named shared
+ORFS_BLOCK = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/blocks/$(1)/config.mk ADL_ROOT=$(CURDIR) ADL_BUILD=$(2) \
+  WORK_HOME=$(CURDIR)/build/pnr FLOW_VARIANT=$(3) NUM_CORES=$(NUM_CORES) \
+  ADL_BUDGET_SDC=$(CURDIR)/build/syn/$(3)/budget/$(1).sdc
+ORFS_TOP = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk ADL_ROOT=$(CURDIR) ADL_BUILD=$(1) ADL_LAYOUT=1 \
+  WORK_HOME=$(CURDIR)/build/pnr FLOW_VARIANT=$(1) NUM_CORES=$(NUM_CORES)
+block_variant = $(if $(filter $(1),$(ADL_SHARED_BLOCKS)),shared,$(2))
+
 synth:
 	@command -v openroad > /dev/null || { echo "synth: openroad not found on PATH"; exit 1; }
 	@mkdir -p build/syn
@@ -279,22 +301,67 @@ synth:
 	  ADL_STAGE=synth ADL_TIMING_REPORT=$(CURDIR)/build/syn/$(build)/timing.rpt \
 	  >> build/syn/$(build).log 2>&1 \
 	  || { tail -30 build/syn/$(build).log; echo "synth: timing of the $(build) build FAILED"; exit 1; };)
+	@$(MAKE) --no-print-directory budgets
 	@python3 syn/report.py $(foreach build,$(BUILDS),build/syn/$(build)/timing.rpt)
 
-PNR_BUILD ?= base
+# Units are kept apart in a second, hierarchical synthesis of each build, which
+# gives the cells and flops per unit and the port budgets of the hardened blocks.
+budgets:
+	@command -v sta > /dev/null || { echo "budgets: sta not found on PATH"; exit 1; }
+	@$(foreach build,$(BUILDS),\
+	echo "budgets: hierarchical synthesis, $(build) build"; \
+	mkdir -p build/syn/$(build); \
+	$(call ORFS,$(build),syn-units) synth SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 \
+	  > build/syn/$(build)-units.log 2>&1 \
+	  || { tail -30 build/syn/$(build)-units.log; echo "budgets: $(build) build FAILED"; exit 1; }; \
+	rm -rf build/syn/$(build)/budget; \
+	ADL_LIBS="$(SYN_LIBS)" ADL_TOP=$(TOP) ADL_SDC=$(CURDIR)/syn/constraints.sdc \
+	  ADL_NETLIST=$(CURDIR)/build/syn-units/$(build)/results/asap7/$(TOP)_$(build)/$(build)/1_2_yosys.v \
+	  ADL_BLOCKS="$(foreach block,$(call build_blocks,$(build)),$(ADL_INSTANCE_$(block))=$(block))" \
+	  ADL_UNITS="$(ADL_UNITS)" ADL_UNIT_REPORT=$(CURDIR)/build/syn/$(build)/units.rpt \
+	  ADL_BUDGET_DIR=$(CURDIR)/build/syn/$(build)/budget \
+	  sta -no_init -no_splash -exit syn/budget.tcl > build/syn/$(build)-budget.log 2>&1 \
+	  || { tail -30 build/syn/$(build)-budget.log; echo "budgets: $(build) build FAILED"; exit 1; };)
+	@# a shared block takes the tighter budget of the two builds, port by port
+	@rm -rf build/syn/shared/budget; mkdir -p build/syn/shared/budget
+	@$(foreach block,$(ADL_SHARED_BLOCKS),\
+	awk '/^set_/ { key = $$1 " " $$NF; if (!(key in delay) || $$5 + 0 > delay[key]) { delay[key] = $$5 + 0; line[key] = $$0 } } \
+	  END { for (key in line) print line[key] }' $(foreach build,$(BUILDS),build/syn/$(build)/budget/$(block).sdc) \
+	  | sort > build/syn/shared/budget/$(block).sdc;)
+	@python3 syn/report.py --units $(foreach build,$(BUILDS),build/syn/$(build)/units.rpt)
+
 pnr:
 	@command -v openroad > /dev/null || { echo "pnr: openroad not found on PATH"; exit 1; }
 	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr: no flow in FLOW_HOME=$(FLOW_HOME)"; exit 1; }
-	@mkdir -p build/pnr
-	@echo "pnr: $(PNR_BUILD) build, full flow (log: build/pnr/$(PNR_BUILD).log)"
-	@$(call ORFS,$(PNR_BUILD),pnr) finish > build/pnr/$(PNR_BUILD).log 2>&1 \
-	  || { tail -30 build/pnr/$(PNR_BUILD).log; echo "pnr: $(PNR_BUILD) build FAILED"; exit 1; }
-	@$(call ORFS,$(PNR_BUILD),pnr) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=adl_timing \
-	  ADL_STAGE=final ADL_TIMING_REPORT=$(CURDIR)/build/pnr/$(PNR_BUILD)/timing.rpt \
-	  >> build/pnr/$(PNR_BUILD).log 2>&1 \
-	  || { tail -30 build/pnr/$(PNR_BUILD).log; echo "pnr: timing of the $(PNR_BUILD) build FAILED"; exit 1; }
-	@python3 syn/report.py --signoff build/pnr/$(PNR_BUILD)/timing.rpt \
-	  --log-dir build/pnr/$(PNR_BUILD)/logs/asap7/$(TOP)_$(PNR_BUILD)/$(PNR_BUILD)
+	@case "$(PNR_BUILD)" in base|sig) ;; *) echo "pnr: PNR_BUILD must be base or sig"; exit 1;; esac
+	@mkdir -p build/pnr/reports
+	@if ! ls $(foreach build,$(BUILDS),build/syn/$(build)/budget/*.sdc) build/syn/shared/budget/*.sdc > /dev/null 2>&1; then \
+	  $(MAKE) --no-print-directory budgets; \
+	fi
+	@$(foreach block,$(PNR_BLOCKS),\
+	variant=$(call block_variant,$(block),$(PNR_BUILD)); \
+	echo "pnr: block $(block), $$variant (log: build/pnr/reports/$(block)-$$variant.log)"; \
+	$(call ORFS_BLOCK,$(block),$(PNR_BUILD),$$variant) generate_abstract \
+	  > build/pnr/reports/$(block)-$$variant.log 2>&1 \
+	  || { tail -30 build/pnr/reports/$(block)-$$variant.log; echo "pnr: block $(block) FAILED"; exit 1; }; \
+	$(call ORFS_BLOCK,$(block),$(PNR_BUILD),$$variant) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
+	  RUN_LOG_NAME_STEM=adl_timing ADL_STAGE=final \
+	  ADL_TIMING_REPORT=$(CURDIR)/build/pnr/reports/$(block)-$$variant.rpt \
+	  >> build/pnr/reports/$(block)-$$variant.log 2>&1 \
+	  || { tail -30 build/pnr/reports/$(block)-$$variant.log; echo "pnr: timing of block $(block) FAILED"; exit 1; };)
+	@echo "pnr: top $(TOP), $(PNR_BUILD) build (log: build/pnr/reports/$(TOP)-$(PNR_BUILD).log)"
+	@$(call ORFS_TOP,$(PNR_BUILD)) finish > build/pnr/reports/$(TOP)-$(PNR_BUILD).log 2>&1 \
+	  || { tail -30 build/pnr/reports/$(TOP)-$(PNR_BUILD).log; echo "pnr: top of the $(PNR_BUILD) build FAILED"; exit 1; }
+	@$(call ORFS_TOP,$(PNR_BUILD)) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=adl_timing \
+	  ADL_STAGE=final ADL_TIMING_REPORT=$(CURDIR)/build/pnr/reports/$(TOP)-$(PNR_BUILD).rpt \
+	  >> build/pnr/reports/$(TOP)-$(PNR_BUILD).log 2>&1 \
+	  || { tail -30 build/pnr/reports/$(TOP)-$(PNR_BUILD).log; echo "pnr: timing of the $(PNR_BUILD) top FAILED"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-report
+
+# the figures of every block and the top of PNR_BUILD, from the flow's reports
+pnr-report:
+	@python3 syn/report.py --layout build/pnr \
+	  $(foreach block,$(PNR_BLOCKS),$(block)-$(call block_variant,$(block),$(PNR_BUILD))) $(TOP)-$(PNR_BUILD)
 
 # coverage, formal and mutants
 

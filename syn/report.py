@@ -10,14 +10,18 @@ from pathlib import Path
 COUNTS = ("cells", "macros", "flops", "latches")
 CORNERS = ("WC", "BC")
 SLACKS = ("setup_ws", "setup_tns", "hold_ws")
+LAYOUT = ("area", "utilization", "skew_setup", "skew_hold")
+NUMBER = re.compile(r"-?[0-9]+(\.[0-9]+)?")
 
 
-def parse(path):
+def parse(path, block_ports=False):
+    """Read one report of syn/timing.tcl; a block's ports may be joined by logic."""
     text = path.read_text()
     lines = text.splitlines()
     values = {}
     blocks = {}
     current = None
+    unparsed = []
     for line in lines:
         match = re.fullmatch(r"(begin|end) (\w+) (\w+)", line)
         if match:
@@ -35,16 +39,24 @@ def parse(path):
             values[fields[0]] = fields[1]
         elif len(fields) == 2 and fields[0] == "routed":
             values["routed"] = fields[1]
-        elif len(fields) == 3 and fields[0] in SLACKS:
+        elif len(fields) == 2 and fields[0] in LAYOUT and NUMBER.fullmatch(fields[1]):
+            values[fields[0]] = float(fields[1])
+        elif len(fields) == 3 and fields[0] in SLACKS + ("hold_tns",) and NUMBER.fullmatch(fields[2]):
             values[(fields[0], fields[1])] = float(fields[2])
-    problems = []
+        elif line != "done":
+            unparsed.append(line)
+    problems = [f"unparsed line '{line}'" for line in unparsed[:5]]
     if lines[-1:] != ["done"]:
         problems.append("report is cut short")
     for key in COUNTS + ("stage",):
         if key not in values:
             problems.append(f"no {key} count")
+    if values.get("stage") == "final":
+        problems += [f"no {key}" for key in LAYOUT if key not in values]
     if "io_inputs" not in values or "io_paths" not in values or ("io_paths", "all") not in blocks:
         problems.append("no input-to-output path section")
+    elif block_ports:
+        pass
     elif values["io_inputs"] == 0:
         problems.append("the input-to-output check saw no input port")
     else:
@@ -63,6 +75,8 @@ def parse(path):
         if not any("slack (" in line for line in path_lines):
             problems.append(f"no worst setup path for {corner}")
         if values.get("stage") == "final":
+            if ("hold_tns", corner) not in values:
+                problems.append(f"no hold_tns for {corner}")
             if "routed" not in values:
                 problems.append("no routing status")
             path_lines = blocks.get(("hold_paths", corner), [])
@@ -71,23 +85,136 @@ def parse(path):
     return values, blocks, problems
 
 
-def route_drc_errors(log_dir):
-    """Return the detailed router's DRC error count from the flow's metrics, or None."""
+def route_metric(log_dir, key):
+    """Return one of the detailed router's figures from the flow's metrics, or None."""
     path = log_dir / "5_2_route.json"
     if not path.exists():
         return None
-    return json.loads(path.read_text()).get("detailedroute__route__drc_errors")
+    return json.loads(path.read_text()).get(f"detailedroute__route__{key}")
+
+
+def route_drc_errors(log_dir):
+    return route_metric(log_dir, "drc_errors")
+
+
+def print_table(header, rows):
+    widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(str(cell).rjust(width) for cell, width in zip(row, widths)))
+
+
+def units(paths):
+    """Print the cells and flops per unit written by syn/budget.tcl."""
+    failed = False
+    for path in paths:
+        build = path.parent.name
+        if not path.exists():
+            print(f"{build}: {path} is missing")
+            failed = True
+            continue
+        rows = []
+        total = None
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 5 and fields[0] == "unit" and fields[3].isdigit() and fields[4].isdigit():
+                rows.append([fields[1], fields[2], int(fields[3]), int(fields[4])])
+            elif len(fields) == 3 and fields[0] == "total" and fields[1].isdigit() and fields[2].isdigit():
+                total = [int(fields[1]), int(fields[2])]
+            else:
+                print(f"{build}: unparsed line '{line}' in {path}")
+                failed = True
+        if total is None or not rows:
+            print(f"{build}: no unit counts in {path}")
+            failed = True
+            continue
+        units_only = [row for row in rows if "/" not in row[0]]
+        if sum(row[2] for row in units_only) != total[0] or sum(row[3] for row in units_only) != total[1]:
+            print(f"{build}: the units do not add up to the total in {path}")
+            failed = True
+        print(f"\ncells and flops per unit, {build} build (hierarchical synthesis)")
+        print_table(["instance", "module", "cells", "flops"],
+                    [[f"{cell:,}" if isinstance(cell, int) else cell for cell in row]
+                     for row in rows + [["total", "", total[0], total[1]]]])
+    return failed
+
+
+def layout(root, entries):
+    """Print the layout figures of each block and the top, and check them."""
+    failed = False
+    rows = []
+    for entry in entries:
+        design, variant = entry.rsplit("-", 1)
+        path = root / "reports" / f"{entry}.rpt"
+        log_dir = root / "logs" / "asap7" / design / variant
+        if not path.exists():
+            print(f"{entry}: {path} is missing, the layout did not finish")
+            failed = True
+            continue
+        values, blocks, problems = parse(path, block_ports=design != "adl_l1")
+        if values.get("stage") != "final":
+            problems.append("not a report of the final layout")
+        if not (log_dir / "6_report.json").exists():
+            problems.append(f"the flow's final report step did not finish ({log_dir})")
+        drc = route_metric(log_dir, "drc_errors")
+        wirelength = route_metric(log_dir, "wirelength")
+        if drc is None or wirelength is None:
+            problems.append(f"no router DRC count or wirelength in {log_dir}/5_2_route.json")
+        for problem in problems:
+            print(f"{entry}: {problem}")
+        if problems:
+            failed = True
+            continue
+        for corner in CORNERS:
+            for key in ("setup_ws", "hold_ws"):
+                if values[(key, corner)] < 0:
+                    print(f"{entry}: negative {key.split('_')[0]} slack at {corner}")
+                    failed = True
+        if values["routed"] != "1":
+            print(f"{entry}: not every net is routed")
+            failed = True
+        if drc != 0:
+            print(f"{entry}: {drc} router DRC errors")
+            failed = True
+        row = [entry, f"{int(values['cells']):,}", values["macros"], f"{values['area']:,.0f}",
+               f"{values['utilization']:.1f}"]
+        for corner in CORNERS:
+            row += [f"{values[(key, corner)]:.1f}" for key in ("setup_ws", "setup_tns", "hold_ws", "hold_tns")]
+        row += [f"{values['skew_setup']:.1f}", f"{values['skew_hold']:.1f}", drc, f"{wirelength:,}"]
+        rows.append(row)
+    header = ["design", "cells", "macros", "area um2", "util %"]
+    for corner in CORNERS:
+        header += [f"setup WNS {corner}", "TNS", f"hold WNS {corner}", "TNS"]
+    header += ["skew setup", "skew hold", "DRC", "wire um"]
+    if rows:
+        print("\nlayout at 2,500 ps, slack and skew in ps, routed wirelength in um")
+        print_table(header, rows)
+    return failed
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("reports", nargs="+", type=Path,
-                        help="timing reports, named build/syn/<build>/timing.rpt")
+    parser.add_argument("reports", nargs="+",
+                        help="timing reports, named build/syn/<build>/timing.rpt; with --units "
+                             "the unit reports; with --layout the designs as <name>-<variant>")
+    parser.add_argument("--units", action="store_true", help="print cells and flops per unit")
+    parser.add_argument("--layout", type=Path,
+                        help="layout work folder (build/pnr) whose blocks and top are reported")
     parser.add_argument("--signoff", action="store_true",
                         help="also fail on negative slack, DRC errors or unrouted nets")
     parser.add_argument("--log-dir", type=Path, action="append", default=[],
                         help="flow log folder per report, for route metrics (with --signoff)")
     args = parser.parse_args()
+    if args.units:
+        failed = units([Path(report) for report in args.reports])
+        if failed:
+            print("report check failed")
+        return 1 if failed else 0
+    if args.layout:
+        failed = layout(args.layout, args.reports)
+        if failed:
+            print("report check failed")
+        return 1 if failed else 0
+    args.reports = [Path(report) for report in args.reports]
 
     failed = False
     rows = []

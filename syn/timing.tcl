@@ -45,6 +45,22 @@ emit "flops [llength [all_registers -edge_triggered -cells]]"
 emit "latches [llength [all_registers -level_sensitive -cells]]"
 if { $stage ne "synth" } {
   emit "routed [design_is_routed -verbose]"
+
+  # area without fillers, as the flow's utilization counts it
+  set block [ord::get_db_block]
+  set micron [[ord::get_db_tech] getDbUnitsPerMicron]
+  set area 0.0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if { ![$master isFiller] } {
+      set area [expr { $area + double([$master getWidth]) * [$master getHeight] }]
+    }
+  }
+  set core [$block getCoreArea]
+  emit "area [format %.1f [expr { $area / $micron / $micron }]]"
+  emit "utilization [format %.1f [expr { 100.0 * $area / ([$core dx] * double([$core dy])) }]]"
+  emit "skew_setup [format %.1f [sta::worst_clock_skew -setup -include_internal_latency]]"
+  emit "skew_hold [format %.1f [sta::worst_clock_skew -hold -include_internal_latency]]"
 }
 
 # slack per corner
@@ -52,6 +68,7 @@ foreach corner $::env(CORNERS) {
   emit "setup_ws $corner [format %.1f [sta::worst_slack -max -scene $corner]]"
   emit "setup_tns $corner [format %.1f [sta::total_negative_slack -max -scene $corner]]"
   emit "hold_ws $corner [format %.1f [sta::worst_slack -min -scene $corner]]"
+  emit "hold_tns $corner [format %.1f [sta::total_negative_slack -min -scene $corner]]"
 }
 
 # worst endpoints and the worst path in full

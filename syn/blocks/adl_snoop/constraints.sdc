@@ -1,0 +1,1 @@
+source $::env(ADL_BLOCK_COMMON_SDC)

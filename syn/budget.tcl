@@ -1,0 +1,172 @@
+# run with sta on the hierarchical synthesis netlist; ADL_BLOCKS lists
+# instance=module pairs, and one budget file per module is written
+
+foreach lib $::env(ADL_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(ADL_NETLIST)
+link_design $::env(ADL_TOP)
+read_sdc $::env(ADL_SDC)
+set period [get_property [get_clocks clk] period]
+sta::set_recovery_removal_checks_enabled 0
+
+# A crossing net is cut where it leaves or enters a block. The cut is put
+# in the middle of the slack window of the net's worst path, so the blocks
+# on both sides keep half of the slack left by the whole-design synthesis
+# for wire and placement. A bit with no timed path gets the budget of a
+# port of the chip (a fifth of the period).
+set default_cut [expr { $period - $period / 5.0 }]
+
+proc worst_arrival { pin } {
+  set arrival ""
+  foreach vertex [$pin vertices] {
+    set path [sta::vertex_worst_arrival_path $vertex max]
+    if { $path eq "NULL" || $path eq "" } {
+      continue
+    }
+    set value [sta::time_sta_ui [$path arrival]]
+    if { $arrival eq "" || $value > $arrival } {
+      set arrival $value
+    }
+  }
+  return $arrival
+}
+
+proc worst_slack { pins } {
+  set slack ""
+  foreach pin $pins {
+    set value [get_property $pin slack_max]
+    if { $value eq "INF" || $value eq "" || abs($value) > 1e20 } {
+      continue
+    }
+    if { $slack eq "" || $value < $slack } {
+      set slack $value
+    }
+  }
+  return $slack
+}
+
+# cells and flops per unit and subunit
+set flops [dict create]
+foreach register [all_registers -edge_triggered -cells] {
+  if { ![string match "fakeram*" [get_property $register ref_name]] } {
+    dict set flops [get_full_name $register] 1
+  }
+}
+set unit_cells [dict create]
+set unit_flops [dict create]
+set all_cells 0
+foreach leaf [sta::network_leaf_instances] {
+  incr all_cells
+  set name [get_full_name $leaf]
+  set path [lrange [split $name /] 0 end-1]
+  if { [llength $path] == 0 || [lsearch -exact $::env(ADL_UNITS) [lindex $path 0]] < 0 } {
+    set path [list "(top)"]
+  }
+  set units [list [lindex $path 0]]
+  if { [llength $path] > 1 } {
+    lappend units [join [lrange $path 0 1] /]
+  }
+  foreach unit $units {
+    dict incr unit_cells $unit 0
+    dict incr unit_flops $unit 0
+    dict incr unit_cells $unit
+    if { [dict exists $flops $name] } {
+      dict incr unit_flops $unit
+    }
+  }
+}
+proc module_of { path } {
+  return [regsub {\$.*} [get_property [get_cells $path] ref_name] ""]
+}
+set channel [open $::env(ADL_UNIT_REPORT) w]
+foreach unit [concat $::env(ADL_UNITS) {(top)}] {
+  if { ![dict exists $unit_cells $unit] } {
+    continue
+  }
+  set module [expr { $unit eq "(top)" ? "(top)" : [module_of $unit] }]
+  puts $channel "unit $unit $module [dict get $unit_cells $unit] [dict get $unit_flops $unit]"
+  foreach sub [lsort [dict keys $unit_cells "$unit/*"]] {
+    if { [dict get $unit_cells $sub] < 100 } {
+      continue
+    }
+    puts $channel "unit $sub [module_of $sub] [dict get $unit_cells $sub] [dict get $unit_flops $sub]"
+  }
+}
+puts $channel "total $all_cells [dict size $flops]"
+close $channel
+
+set out_dir $::env(ADL_BUDGET_DIR)
+file mkdir $out_dir
+foreach pair $::env(ADL_BLOCKS) {
+  lassign [split $pair =] inst module
+  set inputs [dict create]
+  set outputs [dict create]
+  set timed 0
+  set untimed 0
+
+  foreach pin [get_pins $inst/*] {
+    set port [regsub {\[[0-9]+\]$} [$pin port_name] ""]
+    set direction [get_property $pin direction]
+    if { [lsearch -exact {clk_i clk_rw_i rst_ni} $port] >= 0 } {
+      continue
+    }
+
+    # leaf pins on the net, split at the block edge
+    set driver ""
+    set loads {}
+    set iterator [$pin connected_pin_iterator]
+    while { [$iterator has_next] } {
+      set other [$iterator next]
+      if { ![$other is_leaf] && ![$other is_top_level_port] } {
+        continue
+      }
+      set inside [string match "$inst/*" [get_full_name $other]]
+      if { [$other is_driver] } {
+        set driver $other
+      } elseif { ($direction eq "input") == $inside } {
+        lappend loads $other
+      }
+    }
+    $iterator finish
+
+    set cut ""
+    if { $driver ne "" && [llength $loads] > 0 } {
+      set arrival [worst_arrival $driver]
+      set slack [worst_slack $loads]
+      if { $arrival ne "" && $slack ne "" } {
+        set cut [expr { $arrival + $slack / 2.0 }]
+      }
+    }
+    if { $cut eq "" } {
+      incr untimed
+      set cut [expr { $direction eq "input" ? $period / 5.0 : $default_cut }]
+    } else {
+      incr timed
+    }
+
+    if { $direction eq "input" } {
+      if { ![dict exists $inputs $port] || $cut > [dict get $inputs $port] } {
+        dict set inputs $port $cut
+      }
+    } else {
+      set delay [expr { $period - $cut }]
+      if { ![dict exists $outputs $port] || $delay > [dict get $outputs $port] } {
+        dict set outputs $port $delay
+      }
+    }
+  }
+
+  set channel [open $out_dir/$module.sdc w]
+  puts $channel "# $inst, $timed timed and $untimed untimed port bits"
+  dict for {port delay} $inputs {
+    set delay [expr { min(max($delay, 0.0), $period) }]
+    puts $channel [format "set_input_delay -clock clk_io -max %.0f \[get_ports %s\]" $delay $port]
+  }
+  dict for {port delay} $outputs {
+    set delay [expr { min(max($delay, 0.0), $period) }]
+    puts $channel [format "set_output_delay -clock clk_io -max %.0f \[get_ports %s\]" $delay $port]
+  }
+  close $channel
+  puts "budget: $module, [dict size $inputs] inputs, [dict size $outputs] outputs, $timed timed and $untimed untimed bits"
+}
