@@ -46,7 +46,7 @@ proc worst_slack { pins } {
   return $slack
 }
 
-# cells and flops per unit and subunit
+# cells and flops per unit and subunit, SRAM macros left out
 set flops [dict create]
 foreach register [all_registers -edge_triggered -cells] {
   if { ![string match "fakeram*" [get_property $register ref_name]] } {
@@ -57,6 +57,9 @@ set unit_cells [dict create]
 set unit_flops [dict create]
 set all_cells 0
 foreach leaf [sta::network_leaf_instances] {
+  if { [string match "fakeram*" [get_property $leaf ref_name]] } {
+    continue
+  }
   incr all_cells
   set name [get_full_name $leaf]
   set path [lrange [split $name /] 0 end-1]

@@ -59,6 +59,7 @@ export ADL_HARD_MODULES = $(notdir $(ADL_BLOCK_VIEWS))
 export SYNTH_CANONICALIZE_TCL = $(ADL_SYN_DIR)/blackbox.tcl
 
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
-export CORE_UTILIZATION = 35
+export CORE_UTILIZATION = 50
 export MACRO_PLACE_HALO = 10 10
+export SKIP_REPORT_METRICS = 1
 endif

@@ -131,7 +131,7 @@ def units(paths):
         if sum(row[2] for row in units_only) != total[0] or sum(row[3] for row in units_only) != total[1]:
             print(f"{build}: the units do not add up to the total in {path}")
             failed = True
-        print(f"\ncells and flops per unit, {build} build (hierarchical synthesis)")
+        print(f"\ncells and flops per unit, {build} build (hierarchical synthesis, SRAM macros left out)")
         print_table(["instance", "module", "cells", "flops"],
                     [[f"{cell:,}" if isinstance(cell, int) else cell for cell in row]
                      for row in rows + [["total", "", total[0], total[1]]]])
