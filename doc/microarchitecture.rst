@@ -545,3 +545,121 @@ synchronized reset is released, which is edge 2 of the reset sequence in
 
 The fabric protocol, including the write-back races, is modelled in `Protocol
 model <protocol_model.rst>`__.
+
+Layout
+======
+
+The layout has two levels. The units below are hardened as macros, each
+from its own configuration, and ``adl_l1`` is then laid out with them placed
+as macros. A block whose logic does not depend on ``SigEnable`` is hardened
+once and used by both builds. The glue of ``adl_miss``, ``adl_miss_mshr``,
+``adl_miss_wait``, ``adl_miss_fabric``, ``adl_txc``, ``adl_regs``, the reset
+synchronizer and the clock gate stay in the top. ``adl_miss`` as a whole is
+above the 40,000 cells a block may have, so its fill and write-back units are
+hardened instead.
+
+.. list-table:: Hardened blocks
+   :header-rows: 1
+   :widths: 20 22 18 20 20
+
+   * - Block
+     - Instance
+     - Builds
+     - Cells
+     - Flops
+   * - ``adl_tag``
+     - ``u_tag``
+     - both, shared
+     - 28,825
+     - 2,765
+   * - ``adl_pipe``
+     - ``u_pipe``
+     - both, shared
+     - 24,664
+     - 2,359
+   * - ``adl_data``
+     - ``u_data``
+     - both, shared
+     - 14,570
+     - 294
+   * - ``adl_miss_wb``
+     - ``u_miss.u_wb``
+     - both, shared
+     - 12,557
+     - 2,264
+   * - ``adl_miss_fill``
+     - ``u_miss.u_fill``
+     - one per build
+     - 19,589
+     - 1,086
+   * - ``adl_snoop``
+     - ``u_snoop``
+     - one per build
+     - 18,665
+     - 2,285
+   * - ``adl_sig``
+     - ``gen_sig.u_sig``
+     - adl-sig only
+     - 11,918
+     - 2,048
+
+Cells and flops are those of the hierarchical synthesis of ``make synth``,
+with the SRAM macros left out, for adl-base and for ``adl_sig`` from
+adl-sig. The top keeps 25,764 cells in adl-base. Synthesis of units apart
+gives 13 to 14% more cells than synthesis of the whole design, because logic
+is no longer merged across unit ports, and it misses the clock before layout
+by 916.5 ps in adl-base and 906.5 ps in adl-sig at the slow corner, where
+the whole design meets it.
+
+Blocks route on M2 to M5, and their M5 power stripes are their supply pins.
+The top routes on M2 to M7 around and across the blocks, and its M6 stripes
+land on the blocks' M5 stripes.
+
+Port budgets
+------------
+
+Every block port has an input or output delay, derived from the
+hierarchical synthesis of the whole design at the slow corner. For each port
+bit, the arrival at the block edge and the slack of the worst path through
+it are taken, and the edge is put at the arrival plus half the slack, so the
+blocks on both sides of a crossing keep half of the slack for wire and
+placement. Where the slack is negative, the edge is put at the arrival, and
+the block where the path ends carries the whole miss. A port takes its
+latest bit as an input and its earliest as an output, and a block shared by
+both builds takes the tighter budget of the two. A bit without a timed path gets the budget of a chip port, 500 ps. The
+delays are taken against a virtual clock whose source latency is 80 ps, the
+expected insertion delay of a block's clock tree. Every input has a minimum
+delay of 50 ps and every output one of -20 ps. ``rst_ni`` of a block arrives
+at 1,000 ps, which leaves the top time to buffer the synchronized reset to
+every block.
+
+The load path from the tag compare to the data-macro enable crosses three
+blocks in one cycle, and the data grant returns to ``adl_pipe`` in the same
+cycle. Its budget is given below, as times after the clock edge, on the
+driving and the receiving side of each crossing.
+
+.. list-table:: Load path budget
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Crossing
+     - Port
+     - Driver
+     - Receiver
+   * - ``adl_tag`` to ``adl_pipe``
+     - ``ld_tag_hit_way``
+     - 680 ps
+     - 717 ps
+   * - ``adl_pipe`` to ``adl_data``
+     - ``ld_data_req``
+     - 1,705 ps
+     - 1,749 ps
+   * - ``adl_data`` to ``adl_pipe``
+     - ``ld_data_gnt``
+     - 2,393 ps
+     - 2,474 ps
+
+The path goes on from the grant to the tag-macro enable and into the
+enable counters of ``adl_regs``. Synthesized unit by unit it misses the
+clock, so every crossing on it is cut at its arrival and no block on it has
+margin.

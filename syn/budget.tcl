@@ -13,8 +13,10 @@ sta::set_recovery_removal_checks_enabled 0
 # A crossing net is cut where it leaves or enters a block. The cut is put
 # in the middle of the slack window of the net's worst path, so the blocks
 # on both sides keep half of the slack left by the whole-design synthesis
-# for wire and placement. A bit with no timed path gets the budget of a
-# port of the chip (a fifth of the period).
+# for wire and placement. A path that synthesis already missed is cut at its
+# arrival, which charges the miss to the block where the path ends instead
+# of asking the driving block to be faster than its own logic. A bit with no
+# timed path gets the budget of a port of the chip (a fifth of the period).
 set default_cut [expr { $period - $period / 5.0 }]
 
 proc worst_arrival { pin } {
@@ -97,6 +99,7 @@ foreach unit [concat $::env(ADL_UNITS) {(top)}] {
   }
 }
 puts $channel "total $all_cells [dict size $flops]"
+puts $channel [format "setup_ws %.1f" [sta::worst_slack -max]]
 close $channel
 
 set out_dir $::env(ADL_BUDGET_DIR)
@@ -138,7 +141,7 @@ foreach pair $::env(ADL_BLOCKS) {
       set arrival [worst_arrival $driver]
       set slack [worst_slack $loads]
       if { $arrival ne "" && $slack ne "" } {
-        set cut [expr { $arrival + $slack / 2.0 }]
+        set cut [expr { $arrival + max($slack, 0.0) / 2.0 }]
       }
     }
     if { $cut eq "" } {

@@ -114,17 +114,20 @@ def units(paths):
             continue
         rows = []
         total = None
+        slack = None
         for line in path.read_text().splitlines():
             fields = line.split()
             if len(fields) == 5 and fields[0] == "unit" and fields[3].isdigit() and fields[4].isdigit():
                 rows.append([fields[1], fields[2], int(fields[3]), int(fields[4])])
             elif len(fields) == 3 and fields[0] == "total" and fields[1].isdigit() and fields[2].isdigit():
                 total = [int(fields[1]), int(fields[2])]
+            elif len(fields) == 2 and fields[0] == "setup_ws" and NUMBER.fullmatch(fields[1]):
+                slack = float(fields[1])
             else:
                 print(f"{build}: unparsed line '{line}' in {path}")
                 failed = True
-        if total is None or not rows:
-            print(f"{build}: no unit counts in {path}")
+        if total is None or not rows or slack is None:
+            print(f"{build}: no unit counts or slack in {path}")
             failed = True
             continue
         units_only = [row for row in rows if "/" not in row[0]]
@@ -135,6 +138,7 @@ def units(paths):
         print_table(["instance", "module", "cells", "flops"],
                     [[f"{cell:,}" if isinstance(cell, int) else cell for cell in row]
                      for row in rows + [["total", "", total[0], total[1]]]])
+        print(f"setup WNS of the units together, slow corner, ideal clock: {slack:.1f} ps")
     return failed
 
 

@@ -49,7 +49,9 @@ export MAX_ROUTING_LAYER = M5
 export IO_PLACER_H = M4
 export IO_PLACER_V = M5
 
-export PLACE_DENSITY ?= 0.60
+# placement is spread out, because a block routes on four layers and its
+# ports are crowded along the edges
+export PLACE_DENSITY ?= 0.50
 export HOLD_SLACK_MARGIN ?= 20
 
 # syn/timing.tcl reports the final figures, so the flow's own reports after
