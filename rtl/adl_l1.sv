@@ -1045,6 +1045,7 @@ module adl_l1
   logic       [FabricIds-1:0] wb_open;
   logic       [FabricIds-1:0] wb_owner;
   logic       [ SnoopIds-1:0] snoop_owner;
+  logic       [ SnoopIds-1:0] snoop_granted;
   logic                       held_stale_q;
   logic                       wb_stale_q;
   logic                       snoop_stale_q;
@@ -1068,6 +1069,7 @@ module adl_l1
       wb_open            <= '0;
       wb_owner           <= '0;
       snoop_owner        <= '0;
+      snoop_granted      <= '0;
       held_stale_q       <= 1'b0;
       wb_stale_q         <= 1'b0;
       snoop_stale_q      <= 1'b0;
@@ -1080,6 +1082,8 @@ module adl_l1
       automatic line_addr_t snoop_line = snoop_lines[rsp_o.id];
       automatic logic       wb_sent = req_valid_o && (req_o.op == ReqWrBack || req_o.op == ReqWrClean);
       automatic logic       snoop_sent = rsp_valid_o && rsp_o.op == RspSnoop;
+      automatic logic       snoop_owned = unique_lines.exists(snoop_line) ||
+          wb_owner_of(snoop_line) || snoop_granted[rsp_o.id];
 
       // checks
       for (int set = 0; set < NumSets; set++) begin
@@ -1094,8 +1098,7 @@ module adl_l1
       end
       held_stale_q <= held_stale;
       wb_stale_q <= wb_sent && !unique_lines.exists(req_o.addr);
-      snoop_stale_q <= snoop_sent && rsp_o.data &&
-          !unique_lines.exists(snoop_line) && !wb_owner_of(snoop_line);
+      snoop_stale_q <= snoop_sent && rsp_o.data && !snoop_owned;
       // a beat can leave in the cycle of its message
       if (wb_sent && req_o.id == dat_o.id) begin
         wb_beat_stale_q <= dat_wb && !unique_lines.exists(req_o.addr);
@@ -1103,8 +1106,7 @@ module adl_l1
         wb_beat_stale_q <= dat_wb && !(wb_open[dat_o.id] && wb_owner[dat_o.id]);
       end
       if (snoop_sent && rsp_o.data && rsp_o.id == dat_o.id) begin
-        snoop_beat_stale_q <= dat_snp &&
-            !unique_lines.exists(snoop_line) && !wb_owner_of(snoop_line);
+        snoop_beat_stale_q <= dat_snp && !snoop_owned;
       end else begin
         snoop_beat_stale_q <= dat_snp && !snoop_owner[dat_o.id];
       end
@@ -1125,7 +1127,7 @@ module adl_l1
         end
       end
       if (snoop_sent && rsp_o.data) begin
-        snoop_owner[rsp_o.id] <= unique_lines.exists(snoop_line) || wb_owner_of(snoop_line);
+        snoop_owner[rsp_o.id] <= snoop_owned;
       end
       if (wb_sent) begin
         wb_open[req_o.id]  <= 1'b1;
@@ -1144,8 +1146,10 @@ module adl_l1
       if (req_valid_o && (req_o.op == ReqRdShared || req_o.op == ReqRdUnique)) begin
         read_lines[req_o.id] <= req_o.addr;
       end
+      // a write-back acknowledged while its snoop is in the pipe still answers with its data
       if (snp_valid_i) begin
-        snoop_lines[snp_i.id] <= snp_i.addr;
+        snoop_lines[snp_i.id]   <= snp_i.addr;
+        snoop_granted[snp_i.id] <= unique_lines.exists(snp_i.addr) || wb_owner_of(snp_i.addr);
       end
       if (fill_tag_wr_gnt) begin
         tag_rows[fill_tag_wr_set] <= fill_tag_rd_tags;
