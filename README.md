@@ -72,60 +72,43 @@ make test
 
 `make test` runs the unit testbenches and every line of
 `dv/tests/tests.list` on the builds it names, and ends with a line
-`N passed, N failed`. `make test TESTS="name ..."` runs the named tests only.
+`N passed, N failed`. `make test TESTS="name ..."` runs the named tests only,
+and `TB_ONLY=1` compiles only those tests into the top-level testbench.
+A test is added as described in the verification plan, section Running the
+tests.
 
 | Target | Content |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make elab` | Yosys elaboration checks on each build |
 | `make test` | unit and top-level tests, directed and random, with the measured figures |
-| `make model` | Rumur models of the fabric protocol, transactions and pipelines (outside CI) |
-| `make formal` | SymbiYosys proofs |
+| `make coverage` | line, branch and cover-point coverage of the top-level tests, per build |
+| `make formal` | SymbiYosys proofs, every task in parallel |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
-| `make coverage` | line, branch and cover-point coverage of the top-level tests |
-| `make synth` | synthesis and timing of both builds at both corners |
-| `make pnr` | layout (see below) |
+| `make model` | Rumur models of the fabric protocol, transactions and pipelines (outside CI) |
+| `make synth` | synthesis and timing of both builds at both corners, with cells and flops per unit |
+| `make pnr` | layout of a build as hardened blocks and a top (outside CI, see below) |
+| `make gls` | gate-level run of both netlists, Icarus from unknown state and four top-level tests under Verilator (outside CI, needs `make synth`) |
 
 CI (`.ci/run`) runs `make lint`, `make elab`, `make test COVERAGE=1`,
 `make coverage COVERAGE_RUN=0`, `make formal` and `make mutants`, and prints
-the time of each step and of the whole run. The tests run once.
-`make test COVERAGE=1` runs the same list as `make test` with the top-level
-binaries built for coverage, and `make coverage COVERAGE_RUN=0` measures the
-data of that run. On its own, `make coverage` runs `make test COVERAGE=1`
-first. It needs 90% of the RTL lines and branches in each build, every cover
-point hit in at least one build and data from every run. Lines and branches
-that are left out are listed with their reasons in
-`dv/tb/coverage_exclusions.txt`, which is empty.
+the time of each step. The tests run once, with binaries built for
+coverage, and `make coverage COVERAGE_RUN=0` measures the data of that run.
+On its own, `make coverage` runs `make test COVERAGE=1` first. It needs 90%
+of the RTL lines and branches in each build, every cover point hit in at
+least one build and data from every run. `dv/tb/coverage_exclusions.txt`
+lists excluded lines with their reasons, and it is empty.
 
-The top-level testbench is one binary per build. Verilator inlines every task
-into the test process that calls it, so the generated files that hold mostly
-test processes are compiled without optimization and the rest with `-O2`.
-The times below were measured with `NPROC=3` on an 8-core machine shared with
-other jobs (load average 10 to 22), so they are longer than on an idle one.
-CPU time is the sum over all processes.
+The top-level testbench is one binary per build, with every test in a
+process of its own. Generated files that hold mostly test processes are
+compiled without optimization and the rest with `-O2`. Repeated builds share
+a ccache cache when ccache is installed.
 
-| Step | Wall | CPU | Make target |
-| --- | --- | --- | --- |
-| Build of `Vtb_top`, adl-base | 773 s | 787 s | `make build/tb/base/Vtb_top NPROC=3` |
-| Build of `Vtb_top`, adl-sig | 723 s | not measured | `make test NPROC=3` |
-| Build of `Vtb_top` with coverage, adl-base | 536 s | not measured | `make test NPROC=3 COVERAGE=1` |
-| Build of `Vtb_top` with coverage, adl-sig | 650 s | not measured | `make test NPROC=3 COVERAGE=1` |
-| Build of `Vtb_top` with `random_plain` only, adl-base and adl-sig | 107 s and 123 s | not measured | `make test NPROC=3 TB_ONLY=1 TESTS=random_plain` |
-| The 210 top-level runs of both builds, binaries already built | 472 s | 933 s | `make test NPROC=3 TESTS="..."` |
-| Both coverage builds and the 210 top-level runs | 2,096 s | 3,083 s | `make test NPROC=3 COVERAGE=1 TESTS="..."` |
-| Coverage figures from that run | 6 s | 6 s | `make coverage COVERAGE_RUN=0` |
-
-`TESTS="..."` names every top-level test of `dv/tests/tests.list`, so the
-unit testbenches were neither built nor run in these measurements. The 210
-runs take 1,399 s when their wall times are added up without coverage and
-2,717 s with it.
-
-Coverage of the top-level tests (`make coverage COVERAGE_RUN=0`):
-
-| Build | Lines | Branches | Cover points hit |
-| --- | --- | --- | --- |
-| adl-base | 1,907 of 1,934 (98.6%) | 837 of 846 (98.9%) | 120 of 124 in either build |
-| adl-sig | 1,934 of 1,958 (98.8%) | 849 of 856 (99.2%) | |
+`.ci/run` has not been timed whole on an idle machine in this release. On
+this 8-core machine, shared with other builds at a load average of 15 to 35,
+one run took 22 s for `make lint`, 104 s for `make elab` and about 11
+minutes for each coverage build of the top-level testbench. The 210
+top-level runs take 933 s of CPU time without coverage (`make test`).
 
 ## Measured results
 
@@ -143,63 +126,100 @@ Coverage of the top-level tests (`make coverage COVERAGE_RUN=0`):
 | Data-macro enables per access, random transactional mix | at most 1.3 | 1.16 (tag enables 1.06) | `make test` |
 | Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.6% | `make test` |
 | Signature false positives, 1,000 snoops to unread lines after 208 R-line evictions | reported | 1.3% (estimate 1.24%) | `make test` |
+| Lines and branches covered, each build | at least 90% | 98.6% and 98.9% (adl-base), 98.8% and 99.2% (adl-sig) | `make coverage` |
 | Clock, both builds, before placement | 400 MHz | met, see below | `make synth` |
-| Clock, both builds, after layout | 400 MHz | not run | `make pnr` |
+| Clock, both builds, after layout | 400 MHz | not met, no block finished layout | `make pnr` |
 
-Synthesis (`make synth`, before placement, data pins only). The same run
-checks that no output port is reached from an input port through logic alone
-(806 input ports checked, no path found in either build).
+Synthesis (`make synth`, before placement, data pins only, run before the
+REQ and DAT out payload registers took a reset). The same run checks that no
+output port is reached from an input port through logic alone (no path
+found in either build).
 
 | Build | Cells | Flops | Macros | Setup WNS, slow corner | Setup WNS, fast corner |
 | --- | --- | --- | --- | --- | --- |
-| adl-base | 127,108 | 13,820 | 10 | +711.6 ps | +1392.3 ps |
-| adl-sig | 139,148 | 15,868 | 10 | +425.9 ps | +1348.4 ps |
+| adl-base | 128,215 | 13,820 | 10 | +686.5 ps | +1376.4 ps |
+| adl-sig | 140,141 | 15,868 | 10 | +544.1 ps | +1306.4 ps |
 
-Both builds are above the 40,000 cells at which layout runs whole, so
-`make pnr` lays out the design unit by unit from the same configuration and
-constraints. It has not been run for this release.
+`make synth` also synthesizes the design unit by unit and prints cells and
+flops per unit. Both builds are above the 40,000 cells at which layout runs
+whole, so `make pnr` hardens seven units as blocks (`adl_tag`, `adl_pipe`,
+`adl_data` and `adl_miss_wb` once for both builds, `adl_miss_fill` and
+`adl_snoop` per build, `adl_sig` for adl-sig) and lays out `adl_l1` with them
+as macros. Each block gets port delays from the paths of the unit-by-unit
+synthesis (Microarchitecture, section Layout). No block and no top has
+finished layout. Synthesized unit by unit, the design misses 400 MHz by
+916.5 ps in adl-base and 906.5 ps in adl-sig before placement, because a
+single-cycle path crosses ten unit boundaries.
 
 `make formal` proves the snoop response bound, the MSHR fill accounting, tag
 uniqueness, the drain-busy equivalence and the transaction controller's
-properties unbounded, and the miss unit's progress to depth 28. `make
-mutants` runs 47 deliberate one-line RTL faults: 46 are killed and one is
-waived as equivalent, with its proof in `make formal`.
+properties unbounded. The miss unit's progress is bounded to depth 28. The
+single-writer proof runs on the whole block in its smallest configuration
+and is bounded to depth 16 on both builds, where a line first reaches E at
+step 15, and the same rules run as assertions on every line in every
+top-level test. `make mutants` runs 63 deliberate one-line RTL faults: 62
+are killed and one (m25) is waived as equivalent, with its proof in
+`make formal`.
 
-Protocol models (`make model MODEL_THREADS=2`, outside CI):
+Protocol models (`make model MODEL_THREADS=2`, outside CI; the last row with
+`MODEL_TIMEOUT=3600 MODEL_CONFIGS=tx-full`). What each run checks and leaves
+out is in the protocol model chapter.
 
 | Model | States | Result |
 | --- | --- | --- |
 | Fabric, two caches, two lines | 1,364,176 | no error |
-| Transactions, two lines, no liveness | 589,886 | no error |
-| Transactions, one line, with liveness | 10,596 | no error |
+| Transactions, two lines, one transaction at a time, with liveness | 589,886 | no error |
+| Transactions, one line, both caches in transactions, with liveness | 10,596 | no error |
 | Pipelines, cycle by cycle | 293,339 | no error |
-| Transactions and pipelines as first specified | | fail as expected, each failure is now a rule |
+| Transactions, two lines, both caches in transactions, with liveness | 5,891,625 | no error (944 s) |
+| Transactions and pipelines as first specified, progress with a lost WB_ACK | | fail as expected |
+
+Gate-level run (`make gls`, outside CI). In Icarus, from unknown state,
+every flop with a reset and the clock-gate latch is known after each reset
+(5,699 in adl-base, 7,747 in adl-sig), and all 38 data, response and register
+checks of the harness pass in both builds. The output check failed because
+the REQ and DAT out payload registers had no reset and were unknown until
+their first message. They have been reset since. The gate-level run has not been repeated since. The top-level tests
+`smoke`, `tx_commit_latency`, `tx_conflict_latency` and `reset_mid_traffic`
+pass on both netlists under Verilator, which shows function but no unknown
+values.
 
 ## Known issues
 
 - The random hit stream misses the hit throughput target: 0.74 loads and
   0.86 stores per cycle against 1 + 1 (`make test`). Random rows make loads
-  and drains collide on one way's single-port macro, and the row buffer
-  rarely helps.
-- `make pnr` and the gate-level simulation from unknown state have not been
-  run.
-- `make coverage` fails because four cover points are hit in neither build:
-  `c_error_read_set_held` and `c_rechoose_copy` in `adl_miss_fill`,
-  `c_copy_refused_line` in `adl_miss_wb` and `c_tag_gang_inval_drain` in
-  `adl_tag`. No test has been written for them yet. Lines and branches are
-  above 90% in both builds (see Tests).
+  and drains collide on one way's single-port macro. A way-tagged drain
+  queue reached 0.96 + 0.90, still short because a partial store needs a row
+  read and a row write and the queue issued one of each per cycle. It was
+  not kept, because `load_replay_younger_store` no longer reached its replay
+  case and `reset_mid_traffic` lost a setup condition under it.
+- Layout (`make pnr`) has not finished for any block or top, so the clock
+  after layout is not met. Synthesized unit by unit, the design misses
+  400 MHz by 916.5 ps (adl-base) and 906.5 ps (adl-sig) before placement
+  (`make synth`). The path runs in one cycle from the fill unit's victim
+  choice through the snoop unit's busy ways, the load pipe, the data-macro
+  arbitration and the drain to the tag enables and the register counters.
+  `adl_tag` after clock-tree synthesis had a setup WNS of -465.8 ps and
+  failed global routing with congestion at 40% utilization, because the
+  2,048-bit line-state and 448-bit LRU buses leave it with thousands of
+  ports. `adl_miss_wb` reached detailed routing at -219.0 ps setup WNS after
+  clock-tree synthesis and was stopped there. The fix is in the RTL: register
+  the enable counts in `adl_regs`, the busy ways and the victim
+  invalidation, split the drain's write grant from its read request, and
+  read line state through set-indexed ports of `adl_tag`.
+- The single-writer proof is bounded to depth 16. At that depth the solver
+  reaches a line in E but not M, owner data, a snoop downgrade or a
+  write-back, which only the simulation assertions check.
+- The miss unit's progress proof is bounded (depth 28), not unbounded.
 - Loads waiting for a fill are answered from the load-wait pool lowest index
   first, not oldest first.
 - The load replay bound of 5 cycles holds under drain pressure only. Snoop
   and fill traffic on the load's way is outside it.
-- The miss unit's progress proof is bounded (depth 28), not unbounded, and
-  the full two-line transaction model is cut down to the configurations
-  above, because the complete one did not finish.
-- Two cases of the verification plan have no test yet: `snoop_vs_load_hit`
-  at the top level (the unit testbench has it), and the second run of the
-  clean-copy counterexample of the protocol model (snoop data taken ahead of
-  the WR_CLEAN).
-- The mutants drawn for the transactional units hit none of the `adl_tag`
-  lines that set or clear R and W.
-- `.ci/run` has not been timed whole since the testbench is built
-  optimized. The figures in Tests come from a shared machine.
+- The Icarus harness of `make gls` sends no write-back, grants only E and
+  drives no fill error, irq or APB write.
+- `.ci/run` has not been timed whole since the testbench is built optimized,
+  so the aim of 40 minutes on eight cores is not shown.
+- The coverage figures above predate the tests `tx_error_commit_hold` and
+  `tx_copy_rechoose` and the removal of two unreachable cover points.
+  `make coverage` has not been run whole since, so every cover point being
+  hit is expected but not measured.
