@@ -106,9 +106,18 @@ a ccache cache when ccache is installed.
 
 `.ci/run` has not been timed whole on an idle machine in this release. On
 this 8-core machine, shared with other builds at a load average of 15 to 35,
-one run took 22 s for `make lint`, 104 s for `make elab` and about 11
-minutes for each coverage build of the top-level testbench. The 210
-top-level runs take 933 s of CPU time without coverage (`make test`).
+one run took 22 s for `make lint`, 104 s for `make elab` and 1,509 s for
+`make test COVERAGE=1` (230 passed, 0 failed, with both coverage builds of
+the top-level testbench at about 11 minutes each), and `make coverage
+COVERAGE_RUN=0` 9 s. Formal and mutants were not timed in that run.
+
+Coverage of the top-level tests (`make coverage`): every one of the 122
+cover points in the RTL is hit in at least one build.
+
+| Build | Lines | Branches |
+| --- | --- | --- |
+| adl-base | 1,984 of 2,010 (98.7%) | 874 of 884 (98.9%) |
+| adl-sig | 2,011 of 2,034 (98.9%) | 886 of 894 (99.1%) |
 
 ## Measured results
 
@@ -126,7 +135,7 @@ top-level runs take 933 s of CPU time without coverage (`make test`).
 | Data-macro enables per access, random transactional mix | at most 1.3 | 1.16 (tag enables 1.06) | `make test` |
 | Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.6% | `make test` |
 | Signature false positives, 1,000 snoops to unread lines after 208 R-line evictions | reported | 1.3% (estimate 1.24%) | `make test` |
-| Lines and branches covered, each build | at least 90% | 98.6% and 98.9% (adl-base), 98.8% and 99.2% (adl-sig) | `make coverage` |
+| Lines and branches covered, each build | at least 90% | 98.7% and 98.9% (adl-base), 98.9% and 99.1% (adl-sig) | `make coverage` |
 | Clock, both builds, before placement | 400 MHz | met, see below | `make synth` |
 | Clock, both builds, after layout | 400 MHz | not met, no block finished layout | `make pnr` |
 
@@ -219,7 +228,3 @@ values.
   drives no fill error, irq or APB write.
 - `.ci/run` has not been timed whole since the testbench is built optimized,
   so the aim of 40 minutes on eight cores is not shown.
-- The coverage figures above predate the tests `tx_error_commit_hold` and
-  `tx_copy_rechoose` and the removal of two unreachable cover points.
-  `make coverage` has not been run whole since, so every cover point being
-  hit is expected but not measured.
