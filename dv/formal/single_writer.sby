@@ -12,11 +12,13 @@ cover: mode cover
 cover: depth 16
 
 [engines]
-# abc bmc3 checks the first 16 steps of the base build in about a minute and
-# a half, and its next step did not finish in three minutes. On the signature
-# build abc did not finish step 16 in ten minutes, and yices needs a little
-# over one.
+# abc bmc3 checked the first 16 steps of the base build in about a minute and
+# a half before the fabric payload registers took a reset, and then spent over
+# nine minutes on step 15. On the signature build abc did not finish step 16
+# in ten minutes, and yices needs a few. The base build runs both engines, and
+# the first to finish decides.
 base: abc bmc3
+base: smtbmc yices
 sig: smtbmc yices
 cover: smtbmc yices
 
