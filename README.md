@@ -219,6 +219,9 @@ values.
 - The single-writer proof is bounded to depth 16. At that depth the solver
   reaches a line in E but not M, owner data, a snoop downgrade or a
   write-back, which only the simulation assertions check.
+  After the payload registers took a reset, abc spent over ten minutes on
+  step 15 of the adl-base task in the last local run. That task now runs
+  yices beside abc, and the pair has not been timed.
 - The miss unit's progress proof is bounded (depth 28), not unbounded.
 - Loads waiting for a fill are answered from the load-wait pool lowest index
   first, not oldest first.
