@@ -133,14 +133,24 @@ module fv_single_writer
       .pslverr_o       (pslverr)
   );
 
-  // reset in the first cycle
-  logic first_q = 1'b1;
+  // Clock and reset: reset in the first cycle. It is held to one cycle there,
+  // so the warm start below spans the synchronizer cycles. A longer reset gives
+  // the same state, and later resets of any length are left free.
+  logic [2:0] step_q = '0;
+  logic       first;
+  logic       warm;
 
   always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
+    if (step_q != 3'd4) begin
+      step_q <= step_q + 3'd1;
+    end
   end
 
-  fv_assume u_reset_first (.cond_i(!first_q || !rst_ni));
+  assign first = step_q == 3'd0;
+  assign warm  = step_q != 3'd0 && step_q != 3'd4;
+
+  fv_assume u_reset_first (.cond_i(!first || !rst_ni));
+  fv_assume u_reset_single (.cond_i(!warm || rst_ni));
 
   // the watched line, picked by the solver and held; both tag macros keep the
   // word of its set
@@ -162,8 +172,9 @@ module fv_single_writer
       .cond_i(u_dut.u_tag.u_copy1.gen_64x256.u_macro.watch_addr == line_set_x)
   );
 
-  // core: requests held until taken, no load id reused while open, byte
-  // enables set, control operations alone between loads and stores
+  // Core port (Handshakes, Payloads, Control operations): requests held until
+  // taken, no load id reused while open, byte enables set, control operations
+  // alone between loads and stores
   logic                      ld_wait_q;
   adl_load_req_t             ld_req_q;
   logic                      st_wait_q;
@@ -214,8 +225,8 @@ module fv_single_writer
       .cond_i(!(ctrl_req_valid_i || ctrl_open_q) || !(ld_req_valid_i || st_req_valid_i))
   );
 
-  // link: up once both sides are ready, and the home node stays ready until
-  // the next reset
+  // Credits and link: up once both sides are ready. Clock and reset: the home
+  // node stays ready until the next reset.
   logic hn_ready_q;
   logic link_up;
 
@@ -231,8 +242,8 @@ module fv_single_writer
 
   fv_assume u_hn_stays (.cond_i(!hn_ready_q || hn_link_ready_i));
 
-  // home-node credit pools: credits sent minus messages taken for REQ, RSP
-  // out and both DAT out pools; credits taken minus messages sent for fills,
+  // Credits and link: credits sent minus messages taken for REQ, RSP out and
+  // both DAT out pools, and credits taken minus messages sent for fills,
   // WB_ACK and snoops
   logic [CountW-1:0] req_out_q;
   logic [CountW-1:0] rsp_out_q;
@@ -279,8 +290,8 @@ module fv_single_writer
   fv_assume u_ack_credit (.cond_i(!ack_valid_i || ack_held_q != '0));
   fv_assume u_snoop_credit (.cond_i(!snp_valid_i || snp_held_q != '0));
 
-  // home node per read: line, whether it was RD_UNIQUE, and whether its fill
-  // has come without its COMP_ACK yet
+  // Messages and Home-node guarantees: per read its line, whether it was
+  // RD_UNIQUE and whether its fill has come without its COMP_ACK yet
   logic                                   read_req;
   logic                                   wb_req;
   logic                                   comp_ack;
@@ -362,10 +373,13 @@ module fv_single_writer
     end
   end
 
-  // Lines are serialized. A fill never meets an open snoop of its line, and
-  // no snoop of a line comes with its fill or before its COMP_ACK.
+  // Home-node guarantees, each line serialized: a fill never meets an open
+  // snoop of its line, no snoop of a line comes with its fill or before its
+  // COMP_ACK, and a snoop of a line waits for the response and data beat of
+  // the one before.
   logic [MshrNum-1:0] snoop_blocked;
   logic [ SnpNum-1:0] fill_blocked;
+  logic [ SnpNum-1:0] snoop_open;
 
   always_comb begin
     for (int m = 0; m < MshrNum; m++) begin
@@ -374,6 +388,7 @@ module fv_single_writer
     end
     for (int s = 0; s < SnpNum; s++) begin
       fill_blocked[s] = snoop_out_q[s] && snoop_line_q[s] == read_line_q[fill_id];
+      snoop_open[s]   = (snoop_out_q[s] || snoop_owed_q[s]) && snoop_line_q[s] == snp_i.addr;
     end
   end
 
@@ -394,6 +409,7 @@ module fv_single_writer
                                !snoop_owed_q[snoop_id]))
   );
   fv_assume u_snoop_serial (.cond_i(!snp_valid_i || snoop_blocked == '0));
+  fv_assume u_snoop_line (.cond_i(!snp_valid_i || snoop_open == '0));
 
   // Monitor of the watched line at the fabric port. A fill that grants E sets
   // unique, and a fill that grants S or fails clears it, as do an SNP_RSP for
@@ -403,39 +419,51 @@ module fv_single_writer
   logic              unique_q;
   logic [ WbNum-1:0] wb_x_q;
   logic [ WbNum-1:0] wb_owner_q;
+  logic [ WbNum-1:0] wb_back_q;
   logic [SnpNum-1:0] snoop_x_q;
   logic [SnpNum-1:0] owed_x_q;
   logic [SnpNum-1:0] owed_owner_q;
   logic              wb_owner_x;
+  logic              wb_back_x;
 
   assign fill_x  = fill_valid_i && read_line_q[fill_id] == line_q;
   assign snoop_x = snoop_rsp && snoop_x_q[snoop_rsp_id];
 
   always_comb begin
     wb_owner_x = 1'b0;
+    wb_back_x  = 1'b0;
     for (int k = 0; k < WbNum; k++) begin
       wb_owner_x |= wb_x_q[k] && wb_owner_q[k];
+      wb_back_x  |= wb_x_q[k] && wb_owner_q[k] && wb_back_q[k];
+    end
+  end
+
+  // The flag keeps the value it starts with through the first reset, and the
+  // warm start below ties it to the state of the line.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      unique_q <= first && unique_q;
+    end else if (fill_x) begin
+      unique_q <= !fill_i.error && fill_i.state == MesiE;
+    end else if (snoop_x || (req_valid && req.op == ReqWrBack && req.addr == line_q)) begin
+      unique_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      unique_q     <= 1'b0;
       wb_x_q       <= '0;
       wb_owner_q   <= '0;
+      wb_back_q    <= '0;
       snoop_x_q    <= '0;
       owed_x_q     <= '0;
       owed_owner_q <= '0;
     end else begin
-      if (fill_x) begin
-        unique_q <= !fill_i.error && fill_i.state == MesiE;
-      end else if (snoop_x || (req_valid && req.op == ReqWrBack && req.addr == line_q)) begin
-        unique_q <= 1'b0;
-      end
       for (int k = 0; k < WbNum; k++) begin
         if (wb_req && req.id == TxnIdWidth'(k)) begin
           wb_x_q[k]     <= req.addr == line_q;
           wb_owner_q[k] <= unique_q;
+          wb_back_q[k]  <= req.op == ReqWrBack;
         end else if (ack_valid_i && ack_id == WbIdW'(k)) begin
           wb_x_q[k] <= 1'b0;
         end
@@ -452,23 +480,51 @@ module fv_single_writer
     end
   end
 
-  // ways of the watched set that hold the line in E or M, by either tag copy
-  logic [NumWays-1:0][TagWidth-1:0] copy0_row;
-  logic [NumWays-1:0][TagWidth-1:0] copy1_row;
-  logic [NumWays-1:0]               held_e;
-  logic [NumWays-1:0]               held_m;
+  // ways of the watched set that hold the line, by either tag copy
+  logic      [NumWays-1:0][TagWidth-1:0] copy0_row;
+  logic      [NumWays-1:0][TagWidth-1:0] copy1_row;
+  adl_mesi_e [NumWays-1:0]               set_mesi;
+  logic      [NumWays-1:0]               held_s;
+  logic      [NumWays-1:0]               held_e;
+  logic      [NumWays-1:0]               held_m;
 
   assign copy0_row = u_dut.u_tag.u_copy0.gen_64x256.u_macro.word_q;
   assign copy1_row = u_dut.u_tag.u_copy1.gen_64x256.u_macro.word_q;
+  assign set_mesi  = u_dut.u_tag.mesi_q[line_set_x];
 
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
       logic tag_x;
       tag_x = copy0_row[w] == line_tag_x || copy1_row[w] == line_tag_x;
-      held_e[w] = tag_x && u_dut.line_state[line_set_x][w].mesi == MesiE;
-      held_m[w] = tag_x && u_dut.line_state[line_set_x][w].mesi == MesiM;
+      held_s[w] = tag_x && set_mesi[w] == MesiS;
+      held_e[w] = tag_x && set_mesi[w] == MesiE;
+      held_m[w] = tag_x && set_mesi[w] == MesiM;
     end
   end
+
+  // Warm start. The line-state and pseudo-LRU flops of adl_tag load arbitrary
+  // values through the reset and synchronizer cycles (abstract in the script),
+  // so a run can begin with the watched set full. The values are limited to
+  // what a run from reset leaves once its requests have completed: other sets
+  // empty, every valid way of the watched set with its own tag in both copies,
+  // and the unique flag set for a line held E or M and clear for one held S.
+  // Every set empty is one such state, so the runs from reset are kept.
+  logic [NumWays-1:0] way_valid;
+  logic               warm_legal;
+
+  always_comb begin
+    warm_legal = 1'b1;
+    for (int w = 0; w < NumWays; w++) begin
+      way_valid[w] = set_mesi[w] != MesiI;
+      warm_legal &= !way_valid[w] || copy0_row[w] == copy1_row[w];
+      for (int v = w + 1; v < NumWays; v++) begin
+        warm_legal &= !(way_valid[w] && way_valid[v]) || copy0_row[w] != copy0_row[v];
+      end
+    end
+    warm_legal &= ((held_e | held_m) == '0 || unique_q) && (held_s == '0 || !unique_q);
+  end
+
+  fv_assume u_warm (.cond_i(!warm || warm_legal));
 
   // single writer
   fv_assert p_held_unique (
@@ -489,6 +545,7 @@ module fv_single_writer
   // a beat can leave in the cycle of its message
   logic              wb_beat_x;
   logic              wb_beat_owner;
+  logic              wb_beat_back;
   logic              snoop_beat_x;
   logic              snoop_beat_owner;
   logic [ WbIdW-1:0] beat_wb_id;
@@ -501,9 +558,11 @@ module fv_single_writer
     if (wb_req && req.id == dat.id) begin
       wb_beat_x     = req.addr == line_q;
       wb_beat_owner = unique_q;
+      wb_beat_back  = req.op == ReqWrBack;
     end else begin
       wb_beat_x     = dat.id < TxnIdWidth'(WbNum) && wb_x_q[beat_wb_id];
       wb_beat_owner = wb_owner_q[beat_wb_id];
+      wb_beat_back  = wb_back_q[beat_wb_id];
     end
     if (snoop_rsp && rsp.data && rsp.id == dat.id) begin
       snoop_beat_x     = snoop_x;
@@ -525,12 +584,13 @@ module fv_single_writer
   );
 
   // The cover run narrows the environment, so each trace it finds is also a
-  // trace of the proof. Every core access and every snoop is to the watched
-  // line, the home node is ready from the start and returns each credit as
-  // soon as it may, fills never fail, and no interrupt comes.
+  // trace of the proof. Loads go to the watched set and stores and snoops to
+  // the watched line, the home node is ready from the start and returns each
+  // credit as soon as it may, fills never fail, and no interrupt comes.
   if (Focus) begin : gen_focus
     fv_assume u_focus_load (
-        .cond_i(!ld_req_valid_i || (dw_line(ld_req_i.addr) == line_q && ld_req_i.be == '1))
+        .cond_i(!ld_req_valid_i ||
+                (line_set(dw_line(ld_req_i.addr)) == line_set_x && ld_req_i.be == '1))
     );
     fv_assume u_focus_store (
         .cond_i(!st_req_valid_i || (dw_line(st_req_i.addr) == line_q && st_req_i.be == '1 &&
@@ -539,7 +599,7 @@ module fv_single_writer
     fv_assume u_focus_snoop (.cond_i(!snp_valid_i || snp_i.addr == line_q));
     fv_assume u_focus_home (
         .cond_i(hn_link_ready_i && !irq_i && abort_ready_i && !fill_i.error &&
-                fill_i.data == '0 &&
+                fill_i.data == '0 && !ctrl_req_valid_i &&
                 req_credit_i == (link_up && req_out_q < CountW'(HomeDepth)) &&
                 rsp_credit_i == (link_up && rsp_out_q < CountW'(HomeDepth)) &&
                 dat_wb_credit_i == (link_up && wb_dat_out_q < CountW'(HomeDepth)) &&
@@ -547,13 +607,38 @@ module fv_single_writer
     );
   end
 
-  // Reachability within the proof depth. A fill granting E is first
-  // installed at step 15. M, owner data, a downgrade by a snoop and a
-  // write-back of the line all come later than the depth that fits the time
-  // budget.
-  fv_cover c_held_e (
+  // reach of the proof
+  logic held_e_q;
+  logic held_m_q;
+
+  always_ff @(posedge clk_i) begin
+    held_e_q <= held_e != '0;
+    held_m_q <= held_m != '0;
+  end
+
+  fv_cover c_goes_e (
       .rst_ni(rst_ni),
-      .cond_i(held_e != '0)
+      .cond_i(!warm && !first && held_e != '0 && !held_e_q && !held_m_q)
+  );
+
+  fv_cover c_goes_m (
+      .rst_ni(rst_ni),
+      .cond_i(!warm && !first && held_m != '0 && !held_m_q)
+  );
+
+  fv_cover c_snoop_downgrade (
+      .rst_ni(rst_ni),
+      .cond_i(snoop_x && rsp.data && rsp.state == MesiS)
+  );
+
+  fv_cover c_writeback_beat (
+      .rst_ni(rst_ni),
+      .cond_i(wb_beat && wb_beat_x && wb_beat_back)
+  );
+
+  fv_cover c_snoop_writeback (
+      .rst_ni(rst_ni),
+      .cond_i(snoop_x && rsp.data && !unique_q && wb_back_x)
   );
 
 endmodule

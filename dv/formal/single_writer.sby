@@ -5,22 +5,17 @@ cover
 
 [options]
 base: mode bmc
-base: depth 16
+base: depth 12
 sig: mode bmc
-sig: depth 16
+sig: depth 12
 cover: mode cover
-cover: depth 16
+cover: depth 18
+vcd_sim on
 
 [engines]
-# abc bmc3 checked the first 16 steps of the base build in about a minute and
-# a half before the fabric payload registers took a reset, and then spent over
-# nine minutes on step 15. On the signature build abc did not finish step 16
-# in ten minutes, and yices needs a few. The base build runs both engines, and
-# the first to finish decides.
-base: abc bmc3
-base: smtbmc yices
-sig: smtbmc yices
-cover: smtbmc yices
+# Bitwuzla finishes first on every task. Yices and abc bmc3 stalled on step 4,
+# where the warm start first reaches the pipes, and boolector on step 9.
+smtbmc bitwuzla
 
 [script]
 # the whole block in a reduced configuration, with the data macros and the
@@ -31,6 +26,13 @@ base: read_slang --ignore-assertions -D SYNTHESIS --top fv_single_writer adl_pkg
 cover: read_slang --ignore-assertions -D SYNTHESIS -G Focus=1 --top fv_single_writer adl_pkg.sv adl_sig_h3_pkg.sv adl_reset_sync.sv fv_clock_gate.sv fakeram_256x128.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_data.sv adl_pipe_load.sv adl_pipe_sbuf.sv adl_pipe_drain.sv adl_pipe.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv adl_txc.sv adl_sig.sv adl_regs.sv adl_l1.sv fv_single_writer.sv
 sig: read_slang --ignore-assertions -D SYNTHESIS -G SigBuild=1 --top fv_single_writer adl_pkg.sv adl_sig_h3_pkg.sv adl_reset_sync.sv fv_clock_gate.sv fakeram_256x128.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_data.sv adl_pipe_load.sv adl_pipe_sbuf.sv adl_pipe_drain.sv adl_pipe.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv adl_txc.sv adl_sig.sv adl_regs.sv adl_l1.sv fv_single_writer.sv
 prep -top fv_single_writer
+flatten
+# warm start: line state and pseudo-LRU are free through the reset cycle and
+# the two synchronizer cycles, and the harness limits them to legal values
+abstract -state -initstates 3 w:u_dut.u_tag.mesi_q w:u_dut.u_tag.lru_q
+# split wide cells by use, so the line data that no property reads is dropped
+splitcells
+opt_clean
 
 [files]
 dv/formal/fv_assert.sv
