@@ -362,6 +362,120 @@ Plain path
      - DR11
      - exists
 
+Drain
+-----
+
+The tests below cover the review of the drain-queue revision (`Design review
+<design_review.rst>`__, section Review of the drain-queue and timing
+revision). They were written while the block still drains in order, so each
+sweeps the timing of its events (a snoop, a fill or a commit against the
+acceptance of a store) over a window that puts the event against the lookup
+and against a waiting write of the store in either drain. The reference
+model, the single-writer checks and the port monitors run in all of them.
+
+The load replay bound is checked at the port on streams without misses. A
+hit enters C1 in the cycle after its acceptance or, when it waits in C0
+behind a load that replays, in the cycle after that load's last C1 cycle,
+which is two cycles before that load's response. Its own response must come
+at most five cycles after the cycle in which it entered C1.
+
+.. list-table:: Directed tests of the drain
+   :header-rows: 1
+   :widths: 26 52 10 12
+
+   * - Test
+     - Checks
+     - Case
+     - Status
+   * - ``drain_random_pressure``
+     - One load and one 8-byte store presented every cycle to random
+       doublewords of 64 resident M lines, 2,600 of each. Every load meets
+       the replay bound and its value is checked. Loads and stores per cycle
+       are printed.
+     - DR14
+     - exists
+   * - ``load_vs_one_way_stores``
+     - Eight lines placed in one way by the invalid-way search after reset.
+       One store a cycle to the next of the 28 rows of seven of them, and
+       loads of the eighth, back to back or 0 to 3 cycles apart, in four
+       rounds of 900 stores and 300 loads. Every load meets the replay
+       bound, the store buffer fills, and the loads end before the stores.
+     - DR15
+     - exists
+   * - ``drain_lookup_vs_invalidation``
+     - A single-doubleword store to an E or M line, drained when eight
+       cycles old or at once behind a fence, and a peer load, a peer store
+       or a SNP_INVAL probe sent from three cycles before to twelve cycles
+       after its acceptance. Then a full-row store to the least recently
+       used of eight lines of a set, clean or dirty, accepted from nine
+       cycles before to ten cycles after the fill of a ninth line that
+       evicts it. The store must leave in the snoop or write-back data or
+       fetch its line again, a peer must read it afterwards, and both
+       outcomes must occur in each sweep.
+     - DR16
+     - exists
+   * - ``drain_full_row_vs_inval``
+     - A full-row store to an E line and a SNP_INVAL, from a probe or a
+       peer store, sent from seven cycles before to eleven cycles after it,
+       with the checks of ``drain_lookup_vs_invalidation``.
+     - DR17
+     - exists
+   * - ``drain_row_buffer_pair``
+     - A load of a row, then stores to its bytes 0 to 7 and, 1 to 5 cycles
+       later, to its bytes 8 to 15, while the fill of another line of the
+       same way lands around the older store. Three store misses hold
+       entries so that the older store drains at once. The core and a peer
+       read both stores back, and the sweep must place the fill between the
+       two stores.
+     - DR18
+     - exists
+   * - ``snoop_vs_queued_write``
+     - A single-doubleword store to an E or M line while 48 loads of another
+       line of its way run, and each of SNP_SHARED and SNP_INVAL probes, a
+       peer load and a peer store sent 0 to 20 cycles after it, with the
+       checks of ``drain_lookup_vs_invalidation``.
+     - DR17
+     - exists
+   * - ``victim_vs_queued_write``
+     - A single-doubleword store to a dirty victim while loads of another
+       line of its way run, accepted from 19 cycles before to 5 cycles after
+       the fill that evicts it. The store must be in the write-back data or
+       fetch the line again, both must occur, and a peer must read it.
+     -
+     - exists
+   * - ``fill_vs_queued_entry``
+     - As ``victim_vs_queued_write`` with a clean victim, whose way then
+       takes the incoming line, and with a fill into the same way of another
+       set. The filled line must hold the L2 data, and a peer must read the
+       store.
+     -
+     - exists
+   * - ``drain_same_row_pair``
+     - Two stores to one row of an E or M line, the older a full row or a
+       half row behind three store misses, the younger 0 to 7 cycles later
+       with random byte enables, with loads of the row between and after
+       them. The loads, the core's reread and a peer's copy hold both
+       stores in order.
+     -
+     - exists
+   * - ``tx_abort_full_buffer``
+     - Six transactional store misses and eight stores to rows of E lines
+       fill the store buffer, then an explicit, interrupt or conflict abort
+       follows 0 to 5 cycles after the last store. The abort is reported
+       with its cause, no line answers a snoop with data, and the core and a
+       peer read the values from before the transaction.
+     -
+     - exists
+   * - ``tx_commit_vs_queued_write``
+     - A transaction stores to four E lines of one way, with and without
+       transactional loads of a fifth line of the way, and the outermost
+       ``CtrlCommit`` is presented 0 to 9 cycles after the last store. The
+       commit answers ``StatusOk`` with no abort report. Each line then
+       answers SNP_SHARED with S and data, and its L2 copy and the core's
+       reread hold the committed stores.
+     -
+     - exists
+
 Unit testbenches
 ----------------
 
