@@ -282,3 +282,95 @@ A code review of the complete block, both builds, found the cases below.
        concurrent assertions on every line in every top-level test.
      - built
      - ``make formal`` (``single_writer``), every top-level test
+
+Review of the drain-queue and timing revision
+=============================================
+
+One reviewer, with only the requirements and the revised plan, worked cases
+through the drain queue, the registered data-way reservations and the rule
+that a one-cycle path crosses at most one unit boundary. The plan was fixed
+as below before the queue was designed. The block still drains in order
+(`Microarchitecture <microarchitecture.rst>`__, section Drain pipeline), so
+every fix is planned. The tests named sweep the timing of their events so
+that they reach each case in the in-order drain and in the queue.
+
+.. list-table:: Review of the drain-queue and timing revision
+   :header-rows: 1
+   :widths: 6 34 11 27 10 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+     - Covered by
+   * - DR14
+     - Random hits, one load and one 8-byte store a cycle. The front end
+       looks up one entry a cycle, so the three entries that wait before
+       the first pick never clear, and with four or five looked-up entries
+       in flight the store buffer stays at seven. The pressure flag (six or
+       more entries occupied) stays set, every drain goes ahead of the load,
+       and loads fall to about 0.75 to 0.8 a cycle.
+     - target missed
+     - Pressure counts only the entries still waiting for their lookup. A
+       queued drain goes ahead of the load only after a stated number of
+       lost cycles, chosen so that random loads practically never replay.
+     - planned
+     - ``drain_random_pressure`` (replay bound and value of every load),
+       ``random_hit_stream`` (throughput)
+   * - DR15
+     - All lines of a small region are in one way, and the core stores to
+       their rows in turn every cycle while it loads one of them. Under
+       pressure the queue always holds a candidate on that way, and the load
+       replays for as long as the stores go on.
+     - hang (load starvation)
+     - A load that has replayed twice goes ahead of every drain on its way
+       and masks the queue's candidates on that way from flops. The replay
+       bound of five cycles stays.
+     - planned
+     - ``load_vs_one_way_stores``
+   * - DR16
+     - A plain store is in D1 in the cycle in which S2 of a SNP_INVAL or
+       SNP_SHARED, or a victim invalidation, changes its line. D1 still sees
+       E, the entry is queued after the only event of the line, and its
+       write later makes the line M while the requester owns it. A
+       transactional store would also set W without a conflict.
+     - data corruption, two writers
+     - D1 applies the S2 and victim events of its own cycle to its compare,
+       as C1 does. No queued write issues in the cycle of an S2 event on its
+       set and way or of an abort.
+     - planned
+     - ``drain_lookup_vs_invalidation``, ``victim_vs_queued_write``,
+       ``fill_vs_queued_entry``
+   * - DR17
+     - A plain full-row entry of an E line is queued when a SNP_INVAL
+       reaches S1. S1 sees a clean line and decides on no data, while the
+       write issues in the same cycle, because it depends on the load's late
+       hit way. S2 invalidates the line and the 16 stored bytes are lost.
+     - data corruption
+     - A plain match in D1 or in the queue makes the snoop treat the line
+       as dirty, so data follows. Whether the write issues in the S1 cycle
+       or is cancelled at S2, the data read after S3 is consistent.
+     - planned
+     - ``drain_full_row_vs_inval``, ``snoop_vs_queued_write``
+   * - DR18
+     - The row buffer holds row X. An entry A for bytes 0 to 7 and a
+       younger entry B for bytes 8 to 15 of X both take the unmodified row
+       from the row buffer, so neither reads the macro. A waits behind a
+       fill on its way and writes, then B writes its stale copy of bytes 0
+       to 7, and A's store is lost.
+     - data corruption
+     - A row taken from the row buffer counts as the entry's read. It is
+       taken at the read slot, only after every older entry of the row has
+       written, and the macro is read when the row buffer no longer holds
+       the row.
+     - planned
+     - ``drain_row_buffer_pair``, ``drain_same_row_pair``
+
+The reviewer also asked the specification of the queue to state three
+points: that a queued write in an abort cycle sets no W after the gang
+invalidate, that the first-commit decision is a same-cycle path across units
+which the timing rule covers as well, and which row the row buffer keeps when
+a load and two drain reads meet in one cycle. The tests
+``tx_abort_full_buffer`` and ``tx_commit_vs_queued_write`` place an abort
+and an outermost commit against waiting transactional writes.
