@@ -239,7 +239,7 @@ task automatic victim_trial(int unsigned set, bit dirty, int offset, int mode, s
   incoming = (mode == FillOtherSet) ? set_line((set + 16) % NumSets, 0) : set_line(set, 8);
   busy_line = set_line((set + 8) % NumSets, 0);
 
-  // one fill at a time, so tag t takes way set + t
+  // one fill at a time, so tag t takes way (set + t) mod 8
   if (dirty) begin
     u_core.store(dw_at(victim, 7), random_be());
     u_core.control(CtrlFence);
@@ -318,8 +318,9 @@ function automatic void report_victim_tally(string name, victim_tally_t tally, b
   info($sformatf({"%s: %0d trials, store accepted %0d to %0d cycles after the fill; victim evicted %0d (%0d near the fill),",
                   " store in the write-back %0d, fetched again %0d"}, name, tally.trials, tally.earliest, tally.latest,
                  tally.evicted, tally.near, tally.written_back, tally.refetched));
-  if (need_eviction && (tally.near == 0 || tally.refetched == 0)) begin
-    fail($sformatf("%s: setup: no victim eviction met the store near the fill, or no store met an evicted line", name));
+  if (need_eviction && (tally.near == 0 || tally.written_back == 0 || tally.refetched == 0)) begin
+    fail($sformatf("%s: setup: the sweep did not reach an eviction near the store with the store both before and after it",
+                   name));
   end
 endfunction
 
