@@ -1036,12 +1036,17 @@ first held M at step 18, and owner data, a downgrade by a snoop and a
 write-back of the line were not reached by step 19. Step 20 did not finish
 in seven minutes.
 
-The same rules are concurrent assertions at the end of ``adl_l1``
-(``a_single_writer_held``, ``a_single_writer_wb``,
-``a_single_writer_snoop`` and ``a_single_writer_beat``), for every line, in
-every top-level test. They keep the grant of each line address and shadow
-the tags from the fill writes. Each is reported one cycle after the cycle
-that breaks it.
+The same rules are concurrent assertions (``a_single_writer_held``,
+``a_single_writer_wb``, ``a_single_writer_snoop`` and
+``a_single_writer_beat``), for every line, in every top-level test. They
+are held in the checker ``adl_single_writer_check`` in ``dv/tb``, which the
+top-level testbench binds into ``adl_l1``, and read the line state from the
+flops of ``adl_tag`` through the bind's port connections. They keep the
+grant of each line address and shadow the tags from the fill writes. Each
+is reported one cycle after the cycle that breaks it. The same checker
+holds ``a_rw_outside`` (no R or W outside a transaction and its commit),
+and the gate-level run, whose netlist has no ``adl_tag`` flops, leaves it
+out.
 
 Mutants
 -------

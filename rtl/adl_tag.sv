@@ -484,9 +484,12 @@ module adl_tag
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(tx_gang_clear_i && tx_gang_inval_i))
   else $error("gang clear and gang invalidate together");
 
+  // read and write sets over every line
+  a_rw_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|invalid_with_rw))
   else $error("invalid line with R or W set");
 
+  a_w_is_m :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|written_not_m))
   else $error("line with W set is not M");
 

@@ -86,7 +86,7 @@ else
   echo "gls: verilator, $build build, compiling the testbench around $netlist"
   rm -f $binary
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $jobs \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module tb_top $defines \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module tb_top $defines +define+ADL_GLS \
     rtl/adl_pkg.sv rtl/adl_sig_h3_pkg.sv $out/cells.v dv/gls/gls_icg.sv rtl/sim/fakeram_256x128.sv \
     rtl/sim/fakeram7_64x256.sv $out/adl_l1_netlist.v dv/gls/adl_l1_netlist.sv -f dv/tb/tb.f \
     -GSigBuild=$sig -Mdir $out/verilator > $out/verilator_build.log 2>&1 \

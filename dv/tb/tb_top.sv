@@ -132,6 +132,45 @@ module tb_top
     .pslverr_o(pslverr)
   );
 
+  // checks bound into the RTL top, left out of the gate-level build because
+  // its netlist has no adl_tag flops to read
+`ifndef ADL_GLS
+  bind adl_l1 adl_single_writer_check #(
+    .Cfg(Cfg),
+    .fab_req_t(fab_req_t),
+    .fab_fill_t(fab_fill_t),
+    .fab_ack_t(fab_ack_t),
+    .fab_snp_t(fab_snp_t),
+    .fab_rsp_t(fab_rsp_t),
+    .fab_dat_t(fab_dat_t)
+  ) u_single_writer_check (
+    .clk_i(clk_i),
+    .rst_ni(rst_sync_n),
+    .req_valid_i(req_valid_o),
+    .req_i(req_o),
+    .fill_valid_i(fill_valid_i),
+    .fill_i(fill_i),
+    .ack_valid_i(ack_valid_i),
+    .ack_i(ack_i),
+    .snp_valid_i(snp_valid_i),
+    .snp_i(snp_i),
+    .rsp_valid_i(rsp_valid_o),
+    .rsp_i(rsp_o),
+    .dat_valid_i(dat_valid_o),
+    .dat_i(dat_o),
+    .fill_tag_wr_gnt_i(fill_tag_wr_gnt),
+    .fill_tag_wr_set_i(fill_tag_wr_set),
+    .fill_tag_wr_way_i(fill_tag_wr_way),
+    .fill_tag_wr_tag_i(fill_tag_wr_tag),
+    .fill_tag_rd_tags_i(fill_tag_rd_tags),
+    .mesi_i(u_tag.mesi_q),
+    .r_i(u_tag.r_q),
+    .w_i(u_tag.w_q),
+    .tx_active_i(tx_active),
+    .victim_hold_i(victim_hold)
+  );
+`endif
+
   tb_core u_core (
     .clk_i(clk),
     .rst_ni(rst_n),
