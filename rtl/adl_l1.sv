@@ -168,9 +168,18 @@ module adl_l1
 
   assign link_up = link_ready_o & hn_link_ready_q;
 
-  // tag state shared with every unit
-  adl_line_state_t [             NumSets-1:0][ NumWays-1:0] line_state;
-  logic            [             NumSets-1:0][ LruBits-1:0] lru_state;
+  // line state reads
+  logic            [             SetWidth-1:0]               ld_state_set;
+  adl_line_state_t [              NumWays-1:0]               ld_state;
+  logic            [             SetWidth-1:0]               dr_d1_state_set;
+  adl_line_state_t [              NumWays-1:0]               dr_d1_state;
+  logic            [             SetWidth-1:0]               dr_d2_state_set;
+  adl_line_state_t [              NumWays-1:0]               dr_d2_state;
+  logic            [             SetWidth-1:0]               snp_state_set;
+  adl_line_state_t [              NumWays-1:0]               snp_state;
+  logic            [Cfg.FillBufferEntries-1:0][SetWidth-1:0] fill_state_set;
+  adl_line_state_t [Cfg.FillBufferEntries-1:0][ NumWays-1:0] fill_state;
+  logic            [Cfg.FillBufferEntries-1:0][ LruBits-1:0] fill_lru;
 
   // load pipe and tag copy 0
   logic                                                     ld_tag_req;
@@ -390,7 +399,12 @@ module adl_l1
       .st_req_valid_i      (st_req_valid_i),
       .st_req_ready_o      (st_req_ready_o),
       .st_req_i            (st_req_i),
-      .line_state_i        (line_state),
+      .ld_state_set_o      (ld_state_set),
+      .ld_state_i          (ld_state),
+      .dr_d1_state_set_o   (dr_d1_state_set),
+      .dr_d1_state_i       (dr_d1_state),
+      .dr_d2_state_set_o   (dr_d2_state_set),
+      .dr_d2_state_i       (dr_d2_state),
       .ld_tag_req_o        (ld_tag_req),
       .ld_tag_set_o        (ld_tag_set),
       .ld_tag_gnt_i        (ld_tag_gnt),
@@ -480,8 +494,17 @@ module adl_l1
       .clk_i               (clk_i),
       .clk_rw_i            (clk_rw),
       .rst_ni              (rst_sync_n),
-      .line_state_o        (line_state),
-      .lru_state_o         (lru_state),
+      .ld_state_set_i      (ld_state_set),
+      .ld_state_o          (ld_state),
+      .dr_d1_state_set_i   (dr_d1_state_set),
+      .dr_d1_state_o       (dr_d1_state),
+      .dr_d2_state_set_i   (dr_d2_state_set),
+      .dr_d2_state_o       (dr_d2_state),
+      .snp_state_set_i     (snp_state_set),
+      .snp_state_o         (snp_state),
+      .fill_state_set_i    (fill_state_set),
+      .fill_state_o        (fill_state),
+      .fill_lru_o          (fill_lru),
       .ld_tag_req_i        (ld_tag_req),
       .ld_tag_set_i        (ld_tag_set),
       .ld_tag_gnt_o        (ld_tag_gnt),
@@ -592,8 +615,9 @@ module adl_l1
       .dat_o               (dat_o),
       .dat_wb_credit_i     (dat_wb_credit_i),
       .dat_snp_credit_i    (dat_snp_credit_i),
-      .line_state_i        (line_state),
-      .lru_state_i         (lru_state),
+      .fill_state_set_o    (fill_state_set),
+      .fill_state_i        (fill_state),
+      .fill_lru_i          (fill_lru),
       .ld_miss_valid_i     (ld_miss_valid),
       .ld_miss_i           (ld_miss),
       .ld_miss_room1_o     (ld_miss_room1),
@@ -684,7 +708,8 @@ module adl_l1
       .rsp_valid_o       (rsp_valid_o),
       .rsp_o             (rsp_o),
       .rsp_credit_i      (rsp_credit_i),
-      .line_state_i      (line_state),
+      .snp_state_set_o   (snp_state_set),
+      .snp_state_i       (snp_state),
       .snp_tag_req_o     (snp_tag_req),
       .snp_tag_set_o     (snp_tag_set),
       .snp_tag_line_o    (snp_tag_line),

@@ -36,9 +36,10 @@ module adl_miss
     input  logic     dat_wb_credit_i,
     input  logic     dat_snp_credit_i,
 
-    // tag state
-    input adl_line_state_t [NumSets-1:0][NumWays-1:0] line_state_i,
-    input logic            [NumSets-1:0][LruBits-1:0] lru_state_i,
+    // line state and pseudo-lru of the fill buffers' sets
+    output logic            [Cfg.FillBufferEntries-1:0][SetWidth-1:0] fill_state_set_o,
+    input  adl_line_state_t [Cfg.FillBufferEntries-1:0][ NumWays-1:0] fill_state_i,
+    input  logic            [Cfg.FillBufferEntries-1:0][ LruBits-1:0] fill_lru_i,
 
     // pipe
     input  logic                                  ld_miss_valid_i,
@@ -351,8 +352,9 @@ module adl_miss
       .fill_valid_i        (fill_valid_i),
       .fill_i              (fill_i),
       .fb_free_o           (fb_free),
-      .line_state_i        (line_state_i),
-      .lru_state_i         (lru_state_i),
+      .fill_state_set_o    (fill_state_set_o),
+      .fill_state_i        (fill_state_i),
+      .fill_lru_i          (fill_lru_i),
       .mshr_valid_i        (mshr_valid),
       .mshr_line_i         (mshr_line),
       .mshr_req_sent_i     (mshr_req_sent),

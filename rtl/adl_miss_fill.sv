@@ -17,9 +17,10 @@ module adl_miss_fill
     input  fab_fill_t fill_i,
     output logic      fb_free_o,
 
-    // tag state
-    input adl_line_state_t [NumSets-1:0][NumWays-1:0] line_state_i,
-    input logic            [NumSets-1:0][LruBits-1:0] lru_state_i,
+    // line state and pseudo-lru of the set of each fill buffer
+    output logic            [FillNum-1:0][SetWidth-1:0] fill_state_set_o,
+    input  adl_line_state_t [FillNum-1:0][ NumWays-1:0] fill_state_i,
+    input  logic            [FillNum-1:0][ LruBits-1:0] fill_lru_i,
 
     // mshr state
     input  logic [ MshrNum-1:0]                    mshr_valid_i,
@@ -238,8 +239,8 @@ module adl_miss_fill
       .Cfg(Cfg)
   ) u_victim (
       .start_way_i(choose_set[WayWidth-1:0]),
-      .state_i    (line_state_i[choose_set]),
-      .lru_i      (lru_state_i[choose_set]),
+      .state_i    (fill_state_i[choose_fb]),
+      .lru_i      (fill_lru_i[choose_fb]),
       .excluded_i (choose_reserved | choose_busy | choose_copy),
       .found_o    (choose_found),
       .way_o      (choose_way),
@@ -285,7 +286,7 @@ module adl_miss_fill
   assign victim_way     = fb_way_q[victim_fb];
   assign victim_mshr    = fb_mshr_q[victim_fb];
   assign victim_upgrade = mshr_upgrade_i[victim_mshr];
-  assign victim_state   = line_state_i[victim_set][victim_way];
+  assign victim_state   = fill_state_i[victim_fb][victim_way];
   assign victim_set_o   = victim_any ? victim_set : choose_set;
   assign victim_busy    = victim_busy_ways_i[victim_way];
   assign victim_line    = {fill_tag_rd_tags_i[victim_way], victim_set};
@@ -417,12 +418,12 @@ module adl_miss_fill
   assign fill_tag_wr_tag_o = line_tag(mshr_line_i[tag_mshr]);
   assign fill_tag_wr_state_o = fb_state_q[tag_fb];
   assign fill_tag_wr_r_o     = !tx_abort_i &&
-                               (mshr_txld_now_i[tag_mshr] || line_state_i[tag_set][tag_way].r);
+                               (mshr_txld_now_i[tag_mshr] || fill_state_i[tag_fb][tag_way].r);
 
   // An errored upgrade drops its S copy, because the home node no longer lists this
   // block for the line. It shares the invalidate port with the victim engine.
   assign error_drop = tag_any && tag_error && mshr_upgrade_i[tag_mshr] &&
-                      (line_state_i[tag_set][tag_way].mesi != MesiI);
+                      (fill_state_i[tag_fb][tag_way].mesi != MesiI);
   assign error_inval = error_drop && !evict_go;
 
   assign install = (tag_any && tag_error && (!error_drop || error_inval)) ||
@@ -507,7 +508,7 @@ module adl_miss_fill
   // where the commit wins as it does over a capacity eviction.
   logic error_read_set;
 
-  assign error_read_set = error_inval && line_state_i[tag_set][tag_way].r && !victim_hold_i;
+  assign error_read_set = error_inval && fill_state_i[tag_fb][tag_way].r && !victim_hold_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -617,6 +618,11 @@ module adl_miss_fill
   assign fb_error_o = fb_error_q;
   assign fb_data_o  = fb_data_q;
 
+  // The choice, the victim engine and the tag engine each pick their fill
+  // buffer late in the cycle, so the state is read for the set of every
+  // buffer and selected afterwards.
+  assign fill_state_set_o = fb_set_q;
+
   // assertions
   a_fill_has_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !fill_valid_i || !(&fb_valid_q));
@@ -648,7 +654,7 @@ module adl_miss_fill
   a_error_inval_shared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !error_inval || (mshr_rsv_valid_i[tag_mshr] && (mshr_rsv_way_i[tag_mshr] == tag_way) &&
-                     (line_state_i[tag_set][tag_way].mesi == MesiS)));
+                     (fill_state_i[tag_fb][tag_way].mesi == MesiS)));
 
   a_ack_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -756,7 +762,7 @@ module adl_miss_fill
 
   c_error_read_set_held :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    error_inval && line_state_i[tag_set][tag_way].r && victim_hold_i);
+    error_inval && fill_state_i[tag_fb][tag_way].r && victim_hold_i);
 
   c_rechoose_copy :
   cover property (@(posedge clk_i) disable iff (!rst_ni) evict_rechoose && victim_copy[victim_way]);

@@ -22,8 +22,13 @@ module adl_pipe
     output logic       st_req_ready_o,
     input  store_req_t st_req_i,
 
-    // tag state
-    input adl_line_state_t [NumSets-1:0][NumWays-1:0] line_state_i,
+    // line state of the c1, d1 and d2 sets
+    output logic            [SetWidth-1:0] ld_state_set_o,
+    input  adl_line_state_t [ NumWays-1:0] ld_state_i,
+    output logic            [SetWidth-1:0] dr_d1_state_set_o,
+    input  adl_line_state_t [ NumWays-1:0] dr_d1_state_i,
+    output logic            [SetWidth-1:0] dr_d2_state_set_o,
+    input  adl_line_state_t [ NumWays-1:0] dr_d2_state_i,
 
     // tag copy 0
     output logic                     ld_tag_req_o,
@@ -174,7 +179,8 @@ module adl_pipe
       .ld_rsp_valid_o      (ld_rsp_valid_o),
       .ld_rsp_o            (ld_rsp_o),
       .ld_accept_o         (ld_accept_o),
-      .line_state_i        (line_state_i),
+      .ld_state_set_o      (ld_state_set_o),
+      .ld_state_i          (ld_state_i),
       .ld_tag_req_o        (ld_tag_req_o),
       .ld_tag_set_o        (ld_tag_set_o),
       .ld_tag_gnt_i        (ld_tag_gnt_i),
@@ -288,7 +294,10 @@ module adl_pipe
       .d2_release_o        (d2_release),
       .d2_release_entry_o  (d2_release_entry),
       .d2_release_done_o   (d2_release_done),
-      .line_state_i        (line_state_i),
+      .dr_d1_state_set_o   (dr_d1_state_set_o),
+      .dr_d1_state_i       (dr_d1_state_i),
+      .dr_d2_state_set_o   (dr_d2_state_set_o),
+      .dr_d2_state_i       (dr_d2_state_i),
       .dr_tag_req_o        (dr_tag_req_o),
       .dr_tag_set_o        (dr_tag_set_o),
       .dr_tag_gnt_i        (dr_tag_gnt_i),

@@ -32,8 +32,11 @@ module adl_pipe_drain
     output logic [EntryIdWidth-1:0] d2_release_entry_o,
     output logic                    d2_release_done_o,
 
-    // tag state
-    input adl_line_state_t [NumSets-1:0][NumWays-1:0] line_state_i,
+    // line state of the d1 and d2 sets
+    output logic            [SetWidth-1:0] dr_d1_state_set_o,
+    input  adl_line_state_t [ NumWays-1:0] dr_d1_state_i,
+    output logic            [SetWidth-1:0] dr_d2_state_set_o,
+    input  adl_line_state_t [ NumWays-1:0] dr_d2_state_i,
 
     // tag copy 1
     output logic                     dr_tag_req_o,
@@ -113,11 +116,13 @@ module adl_pipe_drain
   logic d1_first_q;
   logic [EntryIdWidth-1:0] d1_entry_q;
   logic [NumWays-1:0] d1_way_q;
+  logic [SetWidth-1:0] d1_set_q;
   logic [LostWidth-1:0] d1_lost_q;
   logic d2_valid_q;
   logic d2_first_q;
   logic [EntryIdWidth-1:0] d2_entry_q;
   logic [WayWidth-1:0] d2_way_q;
+  logic [SetWidth-1:0] d2_set_q;
   logic [LostWidth-1:0] d2_lost_q;
   logic [RowBits-1:0] d2_row_q;
 
@@ -159,13 +164,17 @@ module adl_pipe_drain
   assign d1_way_hot = d1_first_q ? dr_tag_hit_way_i : d1_way_q;
   assign d1_way = way_index(d1_way_hot);
 
+  // the state reads take the sets from flops, which hold the entry's row while it drains
+  assign dr_d1_state_set_o = d1_set_q;
+  assign dr_d2_state_set_o = d2_set_q;
+
   // the state and kill vectors of the set come from flops, so the late hit way only
   // passes an and-or
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
-      d1_set_owned[w] = line_state_i[d1_set][w].mesi inside {MesiE, MesiM};
-      d1_set_shared[w] = line_state_i[d1_set][w].mesi == MesiS;
-      d1_set_dirty[w] = line_state_i[d1_set][w].mesi == MesiM && !line_state_i[d1_set][w].w;
+      d1_set_owned[w] = dr_d1_state_i[w].mesi inside {MesiE, MesiM};
+      d1_set_shared[w] = dr_d1_state_i[w].mesi == MesiS;
+      d1_set_dirty[w] = dr_d1_state_i[w].mesi == MesiM && !dr_d1_state_i[w].w;
       d1_kill_hot[w] =
           (snp_s2_valid_i && snp_s2_set_i == d1_set && snp_s2_way_i == WayWidth'(w)) ||
           (victim_inval_valid_i && victim_inval_set_i == d1_set &&
@@ -232,8 +241,8 @@ module adl_pipe_drain
 
   assign d2_row = entry_row_i[d2_entry_q];
   assign d2_set = d2_row[RowSelWidth+:SetWidth];
-  assign d2_mesi = line_state_i[d2_set][d2_way_q].mesi;
-  assign d2_w = line_state_i[d2_set][d2_way_q].w;
+  assign d2_mesi = dr_d2_state_i[d2_way_q].mesi;
+  assign d2_w = dr_d2_state_i[d2_way_q].w;
   assign d2_tx = entry_tx_i[d2_entry_q];
   assign d2_kill = tx_abort_i || !(d2_mesi inside {MesiE, MesiM}) ||
       (d2_tx && d2_mesi == MesiM && !d2_w) ||
@@ -286,11 +295,13 @@ module adl_pipe_drain
       d1_first_q <= 1'b0;
       d1_entry_q <= '0;
       d1_way_q   <= '0;
+      d1_set_q   <= '0;
       d1_lost_q  <= '0;
       d2_valid_q <= 1'b0;
       d2_first_q <= 1'b0;
       d2_entry_q <= '0;
       d2_way_q   <= '0;
+      d2_set_q   <= '0;
       d2_lost_q  <= '0;
     end else begin
       if (pick_valid_i && pick_ready_o) begin
@@ -304,6 +315,7 @@ module adl_pipe_drain
         d1_valid_q <= 1'b1;
         d1_first_q <= 1'b1;
         d1_entry_q <= d0_entry_q;
+        d1_set_q   <= dr_tag_set_o;
         d1_lost_q  <= '0;
       end else if (d1_free) begin
         d1_valid_q <= 1'b0;
@@ -320,6 +332,7 @@ module adl_pipe_drain
         d2_first_q <= 1'b1;
         d2_entry_q <= d1_entry_q;
         d2_way_q   <= d1_way;
+        d2_set_q   <= d1_set_q;
         d2_lost_q  <= '0;
       end else if (d2_free) begin
         d2_valid_q <= 1'b0;
@@ -372,6 +385,14 @@ module adl_pipe_drain
   assert property (@(posedge clk_i) disable iff (!rst_ni) dr_tag_req_o && dr_tag_gnt_i |-> d0_advance)
   else $error("granted tag read without the entry entering d1");
 
+  a_d1_set_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) d1_valid_q |-> d1_set_q == d1_set)
+  else $error("d1 set flop does not match the entry's row");
+
+  a_d2_set_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) d2_valid_q |-> d2_set_q == d2_set)
+  else $error("d2 set flop does not match the entry's row");
+
   a_d1_retry_has_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni) d1_valid_q && !d1_first_q |-> $onehot(
       d1_way_q
@@ -391,7 +412,7 @@ module adl_pipe_drain
   a_write_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dr_write_valid_o |->
-                   line_state_i[dr_write_set_o][dr_write_way_o].mesi inside {MesiE, MesiM})
+                   dr_d2_state_i[dr_write_way_o].mesi inside {MesiE, MesiM})
   else $error("drain wrote a line that is not E or M");
 
   a_write_granted :
@@ -419,8 +440,8 @@ module adl_pipe_drain
   a_clean_dirty_tx :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dr_clean_valid_o |-> d1_tx && d1_valid_q &&
-                   line_state_i[d1_set][dr_clean_way_o].mesi == MesiM &&
-                   !line_state_i[d1_set][dr_clean_way_o].w)
+                   dr_d1_state_i[dr_clean_way_o].mesi == MesiM &&
+                   !dr_d1_state_i[dr_clean_way_o].w)
   else $error("clean copy asked for a line that is not M with W clear");
 
   a_clean_cancels :
@@ -437,14 +458,14 @@ module adl_pipe_drain
   a_tx_write_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dr_write_valid_o && dr_write_tx_o |->
-                   line_state_i[dr_write_set_o][dr_write_way_o].mesi == MesiE ||
-                   line_state_i[dr_write_set_o][dr_write_way_o].w)
+                   dr_d2_state_i[dr_write_way_o].mesi == MesiE ||
+                   dr_d2_state_i[dr_write_way_o].w)
   else $error("transactional drain wrote a dirty line with W clear");
 
   a_plain_write_no_w :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dr_write_valid_o && !dr_write_tx_o |->
-                   !line_state_i[dr_write_set_o][dr_write_way_o].w)
+                   !dr_d2_state_i[dr_write_way_o].w)
   else $error("plain drain wrote a line of the write set");
 
   a_clean_known :
@@ -488,11 +509,11 @@ module adl_pipe_drain
 
   c_drain_tx_write_exclusive :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    dr_write_valid_o && dr_write_tx_o && line_state_i[d2_set][d2_way_q].mesi == MesiE);
+    dr_write_valid_o && dr_write_tx_o && dr_d2_state_i[d2_way_q].mesi == MesiE);
 
   c_drain_tx_write_modified :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    dr_write_valid_o && dr_write_tx_o && line_state_i[d2_set][d2_way_q].mesi == MesiM);
+    dr_write_valid_o && dr_write_tx_o && dr_d2_state_i[d2_way_q].mesi == MesiM);
 
   c_drain_tx_miss :
   cover property (@(posedge clk_i) disable iff (!rst_ni) dr_miss_valid_o && dr_miss_o.tx);

@@ -18,8 +18,9 @@ module adl_pipe_load
     output load_rsp_t ld_rsp_o,
     output logic      ld_accept_o,
 
-    // tag state
-    input adl_line_state_t [NumSets-1:0][NumWays-1:0] line_state_i,
+    // line state of the c1 set
+    output logic            [SetWidth-1:0] ld_state_set_o,
+    input  adl_line_state_t [ NumWays-1:0] ld_state_i,
 
     // tag copy 0
     output logic                     ld_tag_req_o,
@@ -178,7 +179,8 @@ module adl_pipe_load
   assign c1_addr = c1_req_q.addr;
   assign c1_set = c1_addr[DwSelWidth+:SetWidth];
   assign c1_way_hot = c1_first_q ? ld_tag_hit_way_i : c1_way_q;
-  assign c1_way_alive = c1_first_q || line_state_i[c1_set][way_index(c1_way_q)].mesi != MesiI;
+  assign ld_state_set_o = c1_set;
+  assign c1_way_alive = c1_first_q || ld_state_i[way_index(c1_way_q)].mesi != MesiI;
 
   // a line that the snoop in S2 or a victim invalidate removes this cycle counts as a miss
   always_comb begin
@@ -446,7 +448,7 @@ module adl_pipe_load
 
   a_touch_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ld_touch_valid_o |-> line_state_i[ld_touch_set_o][ld_touch_way_o].mesi != MesiI)
+                   ld_touch_valid_o |-> ld_state_i[ld_touch_way_o].mesi != MesiI)
   else $error("touch of an invalid line");
 
   a_rsp_known :

@@ -25,17 +25,18 @@ module adl_snoop
     output fab_rsp_t rsp_o,
     input  logic     rsp_credit_i,
 
-    // tag state and tag copy 1
-    input  adl_line_state_t [      NumSets-1:0][NumWays-1:0] line_state_i,
-    output logic                                             snp_tag_req_o,
-    output logic            [     SetWidth-1:0]              snp_tag_set_o,
-    output logic            [LineAddrWidth-1:0]              snp_tag_line_o,
-    input  logic            [      NumWays-1:0]              snp_tag_hit_way_i,
-    output logic                                             snp_update_valid_o,
-    output logic            [     SetWidth-1:0]              snp_update_set_o,
-    output logic            [     WayWidth-1:0]              snp_update_way_o,
-    output adl_mesi_e                                        snp_update_state_o,
-    input  logic                                             tag_starved_i,
+    // line state of the s1 set and tag copy 1
+    output logic            [     SetWidth-1:0] snp_state_set_o,
+    input  adl_line_state_t [      NumWays-1:0] snp_state_i,
+    output logic                                snp_tag_req_o,
+    output logic            [     SetWidth-1:0] snp_tag_set_o,
+    output logic            [LineAddrWidth-1:0] snp_tag_line_o,
+    input  logic            [      NumWays-1:0] snp_tag_hit_way_i,
+    output logic                                snp_update_valid_o,
+    output logic            [     SetWidth-1:0] snp_update_set_o,
+    output logic            [     WayWidth-1:0] snp_update_way_o,
+    output adl_mesi_e                           snp_update_state_o,
+    input  logic                                tag_starved_i,
 
     // data array
     output logic                          snp_data_req_o,
@@ -225,6 +226,7 @@ module adl_snoop
   logic                           s1_wb_data;
 
   assign s1_set = line_set(s1_line_q);
+  assign snp_state_set_o = s1_set;
   assign s1_hit = |snp_tag_hit_way_i;
   assign s1_way = way_index(snp_tag_hit_way_i);
 
@@ -232,7 +234,7 @@ module adl_snoop
     s1_state = '0;
     for (int unsigned w = 0; w < NumWays; w++) begin
       if (snp_tag_hit_way_i[w]) begin
-        s1_state |= line_state_i[s1_set][w];
+        s1_state |= snp_state_i[w];
       end
     end
   end

@@ -1,15 +1,25 @@
 module adl_tag
   import adl_pkg::*;
 #(
-    parameter adl_cfg_t Cfg = AdlBaseCfg
+    parameter adl_cfg_t Cfg = AdlBaseCfg,
+    localparam int unsigned FillNum = Cfg.FillBufferEntries
 ) (
     input logic clk_i,
     input logic clk_rw_i,
     input logic rst_ni,
 
-    // shared state
-    output adl_line_state_t [NumSets-1:0][NumWays-1:0] line_state_o,
-    output logic            [NumSets-1:0][LruBits-1:0] lru_state_o,
+    // line state reads, one set each
+    input  logic            [SetWidth-1:0]               ld_state_set_i,
+    output adl_line_state_t [ NumWays-1:0]               ld_state_o,
+    input  logic            [SetWidth-1:0]               dr_d1_state_set_i,
+    output adl_line_state_t [ NumWays-1:0]               dr_d1_state_o,
+    input  logic            [SetWidth-1:0]               dr_d2_state_set_i,
+    output adl_line_state_t [ NumWays-1:0]               dr_d2_state_o,
+    input  logic            [SetWidth-1:0]               snp_state_set_i,
+    output adl_line_state_t [ NumWays-1:0]               snp_state_o,
+    input  logic            [ FillNum-1:0][SetWidth-1:0] fill_state_set_i,
+    output adl_line_state_t [ FillNum-1:0][ NumWays-1:0] fill_state_o,
+    output logic            [ FillNum-1:0][ LruBits-1:0] fill_lru_o,
 
     // load pipe
     input  logic                     ld_tag_req_i,
@@ -341,32 +351,45 @@ module adl_tag
     end
   end
 
-  logic [NumSets-1:0][NumWays-1:0] invalid_with_rw;
-  logic [NumSets-1:0][NumWays-1:0] written_not_m;
+  adl_line_state_t [NumSets-1:0][NumWays-1:0] line_state;
+  logic            [NumSets-1:0][NumWays-1:0] invalid_with_rw;
+  logic            [NumSets-1:0][NumWays-1:0] written_not_m;
 
   always_comb begin
     /*verilator unroll_disable*/
     for (int set = 0; set < NumSets; set++) begin
       /*verilator unroll_disable*/
       for (int way = 0; way < NumWays; way++) begin
-        line_state_o[set][way] = '{mesi: mesi_q[set][way], r: r_q[set][way], w: w_q[set][way]};
+        line_state[set][way] = '{mesi: mesi_q[set][way], r: r_q[set][way], w: w_q[set][way]};
         invalid_with_rw[set][way] = (mesi_q[set][way] == MesiI) && (r_q[set][way] || w_q[set][way]);
         written_not_m[set][way] = w_q[set][way] && (mesi_q[set][way] != MesiM);
       end
     end
   end
 
-  assign lru_state_o = lru_q;
+  // The read sets come straight from flops of the consumers, so a read
+  // crosses into this unit and back in one cycle through the mux alone.
+  assign ld_state_o    = line_state[ld_state_set_i];
+  assign dr_d1_state_o = line_state[dr_d1_state_set_i];
+  assign dr_d2_state_o = line_state[dr_d2_state_set_i];
+  assign snp_state_o   = line_state[snp_state_set_i];
+
+  always_comb begin
+    for (int f = 0; f < FillNum; f++) begin
+      fill_state_o[f] = line_state[fill_state_set_i[f]];
+      fill_lru_o[f]   = lru_q[fill_state_set_i[f]];
+    end
+  end
 
   // hit compares
   assign ld_tag_hit_way_o = ld_rd_q ? tag_match(
-      copy0_rdata, line_tag(ld_tag_line_i), line_state_o[line_set(ld_tag_line_i)]
+      copy0_rdata, line_tag(ld_tag_line_i), line_state[line_set(ld_tag_line_i)]
   ) : '0;
   assign dr_tag_hit_way_o = dr_rd_q ? tag_match(
-      copy1_rdata, line_tag(dr_tag_line_i), line_state_o[line_set(dr_tag_line_i)]
+      copy1_rdata, line_tag(dr_tag_line_i), line_state[line_set(dr_tag_line_i)]
   ) : '0;
   assign snp_tag_hit_way_o = snp_rd_q ? tag_match(
-      copy1_rdata, line_tag(snp_tag_line_i), line_state_o[line_set(snp_tag_line_i)]
+      copy1_rdata, line_tag(snp_tag_line_i), line_state[line_set(snp_tag_line_i)]
   ) : '0;
 
   // copy 1 starvation
@@ -468,12 +491,12 @@ module adl_tag
   else $error("snoop update to a state other than S or I");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ld_touch_valid_i |-> line_state_o[ld_touch_set_i][ld_touch_way_i].mesi != MesiI)
+                   ld_touch_valid_i |-> line_state[ld_touch_set_i][ld_touch_way_i].mesi != MesiI)
   else $error("load touch of an invalid line");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dr_write_valid_i |->
-                   line_state_o[dr_write_set_i][dr_write_way_i].mesi inside {MesiE, MesiM})
+                   line_state[dr_write_set_i][dr_write_way_i].mesi inside {MesiE, MesiM})
   else $error("drain write to a line that is not E or M");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

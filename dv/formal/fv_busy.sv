@@ -95,6 +95,18 @@ module fv_busy
   logic ld_accept_o;
   logic st_accept_o;
 
+  // set-indexed reads of adl_tag
+  logic            [SetWidth-1:0] ld_state_set_o;
+  adl_line_state_t [ NumWays-1:0] ld_state_i;
+  logic            [SetWidth-1:0] dr_d1_state_set_o;
+  adl_line_state_t [ NumWays-1:0] dr_d1_state_i;
+  logic            [SetWidth-1:0] dr_d2_state_set_o;
+  adl_line_state_t [ NumWays-1:0] dr_d2_state_i;
+
+  assign ld_state_i    = line_state_i[ld_state_set_o];
+  assign dr_d1_state_i = line_state_i[dr_d1_state_set_o];
+  assign dr_d2_state_i = line_state_i[dr_d2_state_set_o];
+
   adl_pipe u_dut (.*);
 
   logic first_q = 1'b1;

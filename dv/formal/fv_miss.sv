@@ -131,6 +131,18 @@ module fv_miss
   logic                                   dr_clean_busy;
   logic                                   dr_clean_ready;
 
+  // set-indexed reads of adl_tag
+  logic            [Cfg.FillBufferEntries-1:0][SetWidth-1:0] fill_state_set;
+  adl_line_state_t [Cfg.FillBufferEntries-1:0][ NumWays-1:0] fill_state;
+  logic            [Cfg.FillBufferEntries-1:0][ LruBits-1:0] fill_lru;
+
+  always_comb begin
+    for (int f = 0; f < Cfg.FillBufferEntries; f++) begin
+      fill_state[f] = line_state_i[fill_state_set[f]];
+      fill_lru[f]   = lru_state_i[fill_state_set[f]];
+    end
+  end
+
   adl_miss #(
       .Cfg(Cfg)
   ) u_dut (
@@ -150,8 +162,9 @@ module fv_miss
       .dat_o               (dat),
       .dat_wb_credit_i     (dat_wb_credit_i),
       .dat_snp_credit_i    (dat_snp_credit_i),
-      .line_state_i        (line_state_i),
-      .lru_state_i         (lru_state_i),
+      .fill_state_set_o    (fill_state_set),
+      .fill_state_i        (fill_state),
+      .fill_lru_i          (fill_lru),
       .ld_miss_valid_i     (ld_miss_valid_i),
       .ld_miss_i           (ld_miss_i),
       .ld_miss_room1_o     (ld_miss_room1),

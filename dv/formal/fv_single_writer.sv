@@ -465,8 +465,8 @@ module fv_single_writer
     for (int w = 0; w < NumWays; w++) begin
       logic tag_x;
       tag_x = copy0_row[w] == line_tag_x || copy1_row[w] == line_tag_x;
-      held_e[w] = tag_x && u_dut.line_state[line_set_x][w].mesi == MesiE;
-      held_m[w] = tag_x && u_dut.line_state[line_set_x][w].mesi == MesiM;
+      held_e[w] = tag_x && u_dut.u_tag.mesi_q[line_set_x][w] == MesiE;
+      held_m[w] = tag_x && u_dut.u_tag.mesi_q[line_set_x][w] == MesiM;
     end
   end
 

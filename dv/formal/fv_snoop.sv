@@ -83,6 +83,12 @@ module fv_snoop
   logic         [       LineAddrWidth-1:0] conflict_line;
   logic                                    conflict_pending;
 
+  // set-indexed read of adl_tag
+  logic            [SetWidth-1:0] snp_state_set;
+  adl_line_state_t [ NumWays-1:0] snp_state;
+
+  assign snp_state = line_state_i[snp_state_set];
+
   adl_snoop #(
       .Cfg(Cfg)
   ) u_dut (
@@ -95,7 +101,8 @@ module fv_snoop
       .rsp_valid_o       (rsp_valid),
       .rsp_o             (rsp),
       .rsp_credit_i      (rsp_credit_i),
-      .line_state_i      (line_state_i),
+      .snp_state_set_o   (snp_state_set),
+      .snp_state_i       (snp_state),
       .snp_tag_req_o     (snp_tag_req),
       .snp_tag_set_o     (snp_tag_set),
       .snp_tag_line_o    (snp_tag_line),

@@ -44,14 +44,27 @@ module fv_tag
     input logic      [WayWidth-1:0] clean_ack_way_i,
 
     input logic tx_gang_clear_i,
-    input logic tx_gang_inval_i
+    input logic tx_gang_inval_i,
+
+    input logic [SetWidth-1:0]                                   ld_state_set_i,
+    input logic [SetWidth-1:0]                                   dr_d1_state_set_i,
+    input logic [SetWidth-1:0]                                   dr_d2_state_set_i,
+    input logic [SetWidth-1:0]                                   snp_state_set_i,
+    input logic [AdlBaseCfg.FillBufferEntries-1:0][SetWidth-1:0] fill_state_set_i
 );
+
+  localparam int unsigned FillNum = AdlBaseCfg.FillBufferEntries;
 
   typedef logic [NumWays-1:0][TagWidth-1:0] tag_row_t;
 
   // unit under proof, with the read and write set clock never gated
   adl_line_state_t [NumSets-1:0][NumWays-1:0] line_state;
-  logic            [NumSets-1:0][LruBits-1:0] lru_state;
+  adl_line_state_t [NumWays-1:0]              ld_state;
+  adl_line_state_t [NumWays-1:0]              dr_d1_state;
+  adl_line_state_t [NumWays-1:0]              dr_d2_state;
+  adl_line_state_t [NumWays-1:0]              snp_state;
+  adl_line_state_t [FillNum-1:0][NumWays-1:0] fill_state;
+  logic            [FillNum-1:0][LruBits-1:0] fill_lru;
   logic                                       ld_tag_gnt;
   logic            [NumWays-1:0]              ld_tag_hit_way;
   logic                                       dr_tag_gnt;
@@ -69,8 +82,17 @@ module fv_tag
       .clk_i               (clk_i),
       .clk_rw_i            (clk_i),
       .rst_ni              (rst_ni),
-      .line_state_o        (line_state),
-      .lru_state_o         (lru_state),
+      .ld_state_set_i      (ld_state_set_i),
+      .ld_state_o          (ld_state),
+      .dr_d1_state_set_i   (dr_d1_state_set_i),
+      .dr_d1_state_o       (dr_d1_state),
+      .dr_d2_state_set_i   (dr_d2_state_set_i),
+      .dr_d2_state_o       (dr_d2_state),
+      .snp_state_set_i     (snp_state_set_i),
+      .snp_state_o         (snp_state),
+      .fill_state_set_i    (fill_state_set_i),
+      .fill_state_o        (fill_state),
+      .fill_lru_o          (fill_lru),
       .ld_tag_req_i        (ld_tag_req_i),
       .ld_tag_set_i        (ld_tag_set_i),
       .ld_tag_gnt_o        (ld_tag_gnt),
@@ -119,6 +141,17 @@ module fv_tag
       .tx_gang_inval_i     (tx_gang_inval_i),
       .tag_enables_o       (tag_enables)
   );
+
+  // every line, read from the flops of the unit
+  always_comb begin
+    for (int set = 0; set < NumSets; set++) begin
+      for (int way = 0; way < NumWays; way++) begin
+        line_state[set][way] = '{
+            mesi: u_dut.mesi_q[set][way], r: u_dut.r_q[set][way], w: u_dut.w_q[set][way]
+        };
+      end
+    end
+  end
 
   // reset in the first cycle
   logic first_q = 1'b1;
@@ -379,5 +412,21 @@ module fv_tag
       .cond_i(!(snoop_q && snoop_state_q == MesiS) ||
               snooped.mesi == MesiS || snooped.mesi == MesiI)
   );
+
+  // the read ports return the flops of the set they are given
+  logic [FillNum-1:0] fill_read_ok;
+
+  always_comb begin
+    for (int f = 0; f < FillNum; f++) begin
+      fill_read_ok[f] = fill_state[f] == line_state[fill_state_set_i[f]] &&
+                        fill_lru[f] == u_dut.lru_q[fill_state_set_i[f]];
+    end
+  end
+
+  fv_assert p_read_load (.rst_ni(rst_ni), .cond_i(ld_state == line_state[ld_state_set_i]));
+  fv_assert p_read_d1 (.rst_ni(rst_ni), .cond_i(dr_d1_state == line_state[dr_d1_state_set_i]));
+  fv_assert p_read_d2 (.rst_ni(rst_ni), .cond_i(dr_d2_state == line_state[dr_d2_state_set_i]));
+  fv_assert p_read_snoop (.rst_ni(rst_ni), .cond_i(snp_state == line_state[snp_state_set_i]));
+  fv_assert p_read_fill (.rst_ni(rst_ni), .cond_i(&fill_read_ok));
 
 endmodule

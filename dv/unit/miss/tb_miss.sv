@@ -71,6 +71,9 @@ module tb_miss_bench
   logic                                                   dat_snp_credit;
   adl_line_state_t [           NumSets-1:0][ NumWays-1:0] line_state_drv;
   logic            [           NumSets-1:0][ LruBits-1:0] lru_drv;
+  logic            [Cfg.FillBufferEntries-1:0][SetWidth-1:0] fill_state_set;
+  adl_line_state_t [Cfg.FillBufferEntries-1:0][ NumWays-1:0] fill_state;
+  logic            [Cfg.FillBufferEntries-1:0][ LruBits-1:0] fill_lru;
   logic                                                   ld_miss_valid;
   adl_load_miss_t                                         ld_miss;
   logic                                                   ld_miss_room1;
@@ -155,6 +158,14 @@ module tb_miss_bench
   assign fill_tag_wr_gnt = fill_tag_wr_req && tag_wr_free;
   assign fill_data_gnt   = fill_data_req && data_free;
 
+  // set-indexed reads of adl_tag
+  always_comb begin
+    for (int f = 0; f < Cfg.FillBufferEntries; f++) begin
+      fill_state[f] = line_state_drv[fill_state_set[f]];
+      fill_lru[f]   = lru_drv[fill_state_set[f]];
+    end
+  end
+
   adl_miss #(
       .Cfg(Cfg)
   ) dut (
@@ -174,8 +185,9 @@ module tb_miss_bench
       .dat_o               (dat),
       .dat_wb_credit_i     (dat_wb_credit),
       .dat_snp_credit_i    (dat_snp_credit),
-      .line_state_i        (line_state_drv),
-      .lru_state_i         (lru_drv),
+      .fill_state_set_o    (fill_state_set),
+      .fill_state_i        (fill_state),
+      .fill_lru_i          (fill_lru),
       .ld_miss_valid_i     (ld_miss_valid),
       .ld_miss_i           (ld_miss),
       .ld_miss_room1_o     (ld_miss_room1),

@@ -76,6 +76,12 @@ module tb_pipe;
   logic                                                  st_req_ready;
   adl_store_req_t                                        st_req;
   adl_line_state_t [           NumSets-1:0][NumWays-1:0] line_state;
+  logic            [          SetWidth-1:0]              ld_state_set;
+  adl_line_state_t [           NumWays-1:0]              ld_state;
+  logic            [          SetWidth-1:0]              dr_d1_state_set;
+  adl_line_state_t [           NumWays-1:0]              dr_d1_state;
+  logic            [          SetWidth-1:0]              dr_d2_state_set;
+  adl_line_state_t [           NumWays-1:0]              dr_d2_state;
   logic                                                  ld_tag_req;
   logic            [          SetWidth-1:0]              ld_tag_set;
   logic                                                  ld_tag_gnt;
@@ -174,7 +180,12 @@ module tb_pipe;
       .st_req_valid_i      (st_req_valid),
       .st_req_ready_o      (st_req_ready),
       .st_req_i            (st_req),
-      .line_state_i        (line_state),
+      .ld_state_set_o      (ld_state_set),
+      .ld_state_i          (ld_state),
+      .dr_d1_state_set_o   (dr_d1_state_set),
+      .dr_d1_state_i       (dr_d1_state),
+      .dr_d2_state_set_o   (dr_d2_state_set),
+      .dr_d2_state_i       (dr_d2_state),
       .ld_tag_req_o        (ld_tag_req),
       .ld_tag_set_o        (ld_tag_set),
       .ld_tag_gnt_i        (ld_tag_gnt),
@@ -343,6 +354,11 @@ module tb_pipe;
       end
     end
   end
+
+  // set-indexed reads of adl_tag
+  assign ld_state    = line_state[ld_state_set];
+  assign dr_d1_state = line_state[dr_d1_state_set];
+  assign dr_d2_state = line_state[dr_d2_state_set];
 
   function automatic int find_way(input line_t line);
     for (int w = 0; w < NumWays; w++) begin

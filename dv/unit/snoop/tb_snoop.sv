@@ -35,6 +35,8 @@ module tb_snoop;
   adl_fab_rsp_t                                          rsp;
   logic                                                  rsp_credit;
   adl_line_state_t [           NumSets-1:0][NumWays-1:0] line_state;
+  logic            [          SetWidth-1:0]              snp_state_set;
+  adl_line_state_t [           NumWays-1:0]              snp_state;
   logic                                                  snp_tag_req;
   logic            [          SetWidth-1:0]              snp_tag_set;
   line_t                                                 snp_tag_line;
@@ -99,7 +101,8 @@ module tb_snoop;
       .rsp_valid_o       (rsp_valid),
       .rsp_o             (rsp),
       .rsp_credit_i      (rsp_credit),
-      .line_state_i      (line_state),
+      .snp_state_set_o   (snp_state_set),
+      .snp_state_i       (snp_state),
       .snp_tag_req_o     (snp_tag_req),
       .snp_tag_set_o     (snp_tag_set),
       .snp_tag_line_o    (snp_tag_line),
@@ -200,6 +203,7 @@ module tb_snoop;
   end
 
   assign snp_data_rdata = rdata_q;
+  assign snp_state = line_state[snp_state_set];
 
   // pipe model: a drain in d2 whose write is granted, cancelled by s2 and by a state change
   logic                   d2_intent;

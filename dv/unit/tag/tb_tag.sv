@@ -3,6 +3,7 @@ module tb_tag;
 
   localparam int unsigned RandomCycles = 40000;
   localparam int unsigned StarveCycles = 4;
+  localparam int unsigned FillNum = AdlBaseCfg.FillBufferEntries;
 
   typedef logic [SetWidth-1:0] set_t;
   typedef logic [WayWidth-1:0] way_t;
@@ -48,6 +49,11 @@ module tb_tag;
     bit        gang_clear;
     bit        gang_inval;
     bit        gate;
+    set_t      rd_ld_set;
+    set_t      rd_d1_set;
+    set_t      rd_d2_set;
+    set_t      rd_snp_set;
+    logic [FillNum-1:0][SetWidth-1:0] rd_fill_set;
   } stim_t;
 
   logic                                        clk;
@@ -55,9 +61,20 @@ module tb_tag;
   logic                                        rst_n;
   logic                                        gate_en;
 
-  // dut
+  // dut, with every line read from its flops
   adl_line_state_t [NumSets-1:0][ NumWays-1:0] line_state;
   logic            [NumSets-1:0][ LruBits-1:0] lru_state;
+  set_t                                        ld_state_set;
+  adl_line_state_t [NumWays-1:0]               ld_state;
+  set_t                                        dr_d1_state_set;
+  adl_line_state_t [NumWays-1:0]               dr_d1_state;
+  set_t                                        dr_d2_state_set;
+  adl_line_state_t [NumWays-1:0]               dr_d2_state;
+  set_t                                        snp_state_set;
+  adl_line_state_t [NumWays-1:0]               snp_state;
+  logic            [FillNum-1:0][SetWidth-1:0] fill_state_set;
+  adl_line_state_t [FillNum-1:0][ NumWays-1:0] fill_state;
+  logic            [FillNum-1:0][ LruBits-1:0] fill_lru;
   logic                                        ld_tag_req;
   set_t                                        ld_tag_set;
   logic                                        ld_tag_gnt;
@@ -119,8 +136,17 @@ module tb_tag;
       .clk_i               (clk),
       .clk_rw_i            (clk_rw),
       .rst_ni              (rst_n),
-      .line_state_o        (line_state),
-      .lru_state_o         (lru_state),
+      .ld_state_set_i      (ld_state_set),
+      .ld_state_o          (ld_state),
+      .dr_d1_state_set_i   (dr_d1_state_set),
+      .dr_d1_state_o       (dr_d1_state),
+      .dr_d2_state_set_i   (dr_d2_state_set),
+      .dr_d2_state_o       (dr_d2_state),
+      .snp_state_set_i     (snp_state_set),
+      .snp_state_o         (snp_state),
+      .fill_state_set_i    (fill_state_set),
+      .fill_state_o        (fill_state),
+      .fill_lru_o          (fill_lru),
       .ld_tag_req_i        (ld_tag_req),
       .ld_tag_set_i        (ld_tag_set),
       .ld_tag_gnt_o        (ld_tag_gnt),
@@ -170,6 +196,20 @@ module tb_tag;
       .tag_enables_o       (tag_enables)
   );
 
+  always_comb begin
+    /*verilator unroll_disable*/
+    for (int set = 0; set < NumSets; set++) begin
+      /*verilator unroll_disable*/
+      for (int way = 0; way < NumWays; way++) begin
+        line_state[set][way] = '{
+            mesi: u_dut.mesi_q[set][way], r: u_dut.r_q[set][way], w: u_dut.w_q[set][way]
+        };
+      end
+    end
+  end
+
+  assign lru_state = u_dut.lru_q;
+
   initial clk = 1'b0;
   always #5ns clk = ~clk;
 
@@ -200,6 +240,8 @@ module tb_tag;
   // statistics
   int unsigned cycles;
   int unsigned checks;
+  int unsigned reads;
+  int unsigned read_marked_lines;
   int unsigned ld_hits;
   int unsigned dr_hits;
   int unsigned snp_hits;
@@ -289,6 +331,11 @@ module tb_tag;
     tx_gang_clear = s.gang_clear;
     tx_gang_inval = s.gang_inval;
     gate_en = s.gate;
+    ld_state_set = s.rd_ld_set;
+    dr_d1_state_set = s.rd_d1_set;
+    dr_d2_state_set = s.rd_d2_set;
+    snp_state_set = s.rd_snp_set;
+    fill_state_set = s.rd_fill_set;
   endfunction
 
   function automatic logic [NumWays-1:0] expected_hits(input line_t line);
@@ -333,6 +380,65 @@ module tb_tag;
     end
   endfunction
 
+  // The read ports take their sets from a generator of their own, because the
+  // simulator's $random(seed) draws from the same stream as $urandom and would
+  // change the stimulus of every other port. Half the reads go to a set that
+  // this cycle writes.
+  int unsigned read_seed = 32'h1;
+
+  function automatic int unsigned read_random();
+    read_seed ^= read_seed << 13;
+    read_seed ^= read_seed >> 17;
+    read_seed ^= read_seed << 5;
+    return read_seed;
+  endfunction
+
+  function automatic set_t read_set(input stim_t s);
+    set_t written[6];
+    written = '{s.touch_set, s.dw_set, s.su_set, s.vi_set, s.fwr_set, s.ca_set};
+    if (read_random() % 2 == 0) begin
+      return written[read_random() % 6];
+    end
+    return set_t'(read_random() % NumSets);
+  endfunction
+
+  function automatic stim_t with_read_sets(input stim_t s);
+    s.rd_ld_set  = read_set(s);
+    s.rd_d1_set  = read_set(s);
+    s.rd_d2_set  = read_set(s);
+    s.rd_snp_set = read_set(s);
+    for (int f = 0; f < FillNum; f++) s.rd_fill_set[f] = read_set(s);
+    return s;
+  endfunction
+
+  function automatic void check_read(input string name, input set_t set,
+                                     input adl_line_state_t [NumWays-1:0] ways);
+    for (int way = 0; way < NumWays; way++) begin
+      if (ways[way].mesi !== m_mesi[set][way] || ways[way].r !== m_r[set][way] ||
+          ways[way].w !== m_w[set][way]) begin
+        fail($sformatf("%s read of line %0d/%0d is %s r%b w%b, expected %s r%b w%b", name, set, way,
+                       ways[way].mesi.name(), ways[way].r, ways[way].w, m_mesi[set][way].name(),
+                       m_r[set][way], m_w[set][way]));
+      end
+      if (ways[way].mesi != MesiI && (ways[way].r || ways[way].w)) read_marked_lines++;
+    end
+  endfunction
+
+  function automatic void check_reads(input stim_t s);
+    check_read("load", s.rd_ld_set, ld_state);
+    check_read("d1", s.rd_d1_set, dr_d1_state);
+    check_read("d2", s.rd_d2_set, dr_d2_state);
+    check_read("snoop", s.rd_snp_set, snp_state);
+    for (int f = 0; f < FillNum; f++) begin
+      check_read($sformatf("fill %0d", f), s.rd_fill_set[f], fill_state[f]);
+      if (fill_lru[f] !== m_lru[s.rd_fill_set[f]]) begin
+        fail($sformatf("fill %0d read of the lru of set %0d is %b, expected %b", f,
+                       s.rd_fill_set[f], fill_lru[f], m_lru[s.rd_fill_set[f]]));
+      end
+    end
+    reads++;
+  endfunction
+
   function automatic bit on_line(input bit valid, input set_t a_set, input way_t a_way,
                                  input int set, input int way);
     return valid && a_set == set_t'(set) && a_way == way_t'(way);
@@ -358,6 +464,7 @@ module tb_tag;
     step_pending = 1'b0;
     forever begin
       wait (step_pending);
+      step_stim = with_read_sets(step_stim);
       drive(step_stim);
       #1ns;
       check_and_apply(step_stim);
@@ -434,6 +541,7 @@ module tb_tag;
     if (tag_starved) starved_cycles++;
 
     check_state();
+    check_reads(s);
     apply(s, exp_fill_wr_gnt, exp_fill_rd_gnt, exp_dr_gnt, exp_ld_gnt);
   endfunction
 
@@ -1201,9 +1309,11 @@ module tb_tag;
     $display("tb_tag: installs %0d (%0d right after the read), starved cycles %0d", installs,
              installs_live, starved_cycles);
     $display("tb_tag: W lines invalidated by an abort %0d", gang_inval_w_lines);
+    $display("tb_tag: %0d cycles of set-indexed reads checked, %0d lines with R or W read",
+             reads, read_marked_lines);
     foreach (collisions[name]) $display("tb_tag: collision %s %0d", name, collisions[name]);
     if (ld_hits == 0 || dr_hits == 0 || snp_hits == 0 || installs_live == 0 ||
-        starved_cycles == 0 || gang_inval_w_lines == 0) begin
+        starved_cycles == 0 || gang_inval_w_lines == 0 || read_marked_lines == 0) begin
       fail("a scenario was never reached");
     end
     foreach (collisions[name]) begin
