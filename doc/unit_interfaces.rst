@@ -12,23 +12,22 @@ macro rows are ``{set, PA[5:4]}``.
 Shared tag state
 ----------------
 
-``adl_tag`` exports its flops as packed arrays, the line state to
-``adl_pipe``, ``adl_miss`` and ``adl_snoop`` and the pseudo-LRU bits to
-``adl_miss``.
+The MESI, R and W flops of every line and the seven tree pseudo-LRU bits
+of every set are held in ``adl_tag``. A unit reads them through set-indexed
+read ports: it drives a set and receives, in the same cycle, the eight ways
+of that set as held in the flops before the current edge, and the fill
+engine also receives the set's pseudo-LRU bits. No port carries the state of
+every line. The ports are listed with the unit that owns them below. A unit
+that looks at two sets in one cycle has a port for each, and ports that
+would always carry the same set are merged.
 
-.. list-table::
-   :header-rows: 1
-
-   * - signal
-     - source
-     - meaning
-   * - ``line_state[set][way]``
-     - tag
-     - MESI state and the R and W bits of each line, as held in the flops
-       before the current edge
-   * - ``lru_state[set]``
-     - tag
-     - seven tree pseudo-LRU bits of each set
+The set of every read port is driven straight from a pipeline flop of the
+reading unit, with no logic in front of it. A read leaves the reading unit
+from that flop, passes the read multiplexer of ``adl_tag`` and comes back
+into the reading unit's logic in the same cycle. This pair of crossings is
+the one that the timing rule of the unit-by-unit layout tolerates here, and
+only because nothing but a flop drives the outbound half. A read port must
+therefore never take a set that is computed in the same cycle.
 
 State writes from several sources can hit the same line in one cycle. They
 are applied in this order, the first one winning: transactional gang
@@ -62,8 +61,12 @@ Load pipe and tag copy 0
      - one-hot compare of ``ld_tag_line`` against the copy 0 row read in the
        previous cycle, qualified by a valid state. It is meaningful only in
        the cycle after a granted ``ld_tag_req``, so the pipe keeps the hit
-       way of a load that stays in C1 and re-checks only ``line_state`` of
-       that way in later cycles.
+       way of a load that stays in C1 and re-checks only the state of that
+       way, from ``ld_state``, in later cycles.
+   * - ``ld_state_set``, ``ld_state``
+     - pipe to tag and back
+     - line state of the set of the load in C1, taken from the C1 request
+       flop
    * - ``ld_touch_valid``, ``ld_touch_set``, ``ld_touch_way``, ``ld_touch_tx``
      - pipe to tag
      - C1 hit in the cycle in which it reads its row: the pseudo-LRU of the
@@ -99,6 +102,15 @@ Drain pipe and tag copy 1
      - D2 write: the line becomes M, the pseudo-LRU is updated, and W is set
        when ``dr_write_tx`` is high. Raised only in the cycle in which the
        row write is granted.
+   * - ``dr_d1_state_set``, ``dr_d1_state``
+     - pipe to tag and back
+     - line state of the set of the entry in D1. The set is registered when
+       the entry enters D1, because the entry's row does not change while it
+       drains.
+   * - ``dr_d2_state_set``, ``dr_d2_state``
+     - pipe to tag and back
+     - line state of the set of the entry in D2, registered when it enters
+       D2
 
 Snoop pipe and tags
 -------------------
@@ -115,6 +127,10 @@ Snoop pipe and tags
    * - ``snp_tag_line``, ``snp_tag_hit_way``
      - both
      - S1 compare, meaningful in the cycle after ``snp_tag_req``
+   * - ``snp_state_set``, ``snp_state``
+     - snoop to tag and back
+     - line state of the set of the snoop in S1, taken from the S1 line
+       flop
    * - ``snp_update_valid``, ``snp_update_set``, ``snp_update_way``,
        ``snp_update_state``
      - snoop to tag
@@ -134,6 +150,12 @@ Fill engine and tags
    * - signal
      - direction
      - meaning
+   * - ``fill_state_set``, ``fill_state``, ``fill_lru``
+     - miss to tag and back
+     - line state and pseudo-LRU bits of the set of each fill buffer, one
+       port per buffer, taken from the buffer's set flop. Victim choice, the
+       victim engine and the tag engine pick their fill buffer late in the
+       cycle and select its port's result after the read.
    * - ``fill_tag_rd_req``, ``fill_tag_rd_set``, ``fill_tag_rd_gnt``
      - miss to tag
      - read of the copy 1 row of a set

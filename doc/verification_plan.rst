@@ -971,8 +971,9 @@ depth given.
      - prove at depth 8 on each build, cover to 16
    * - ``tag.sby``
      - No line in two valid ways of a set, the two tag copies agree, W
-       implies M, R or W implies a valid line, and commit, abort and snoop
-       updates take effect at their edge.
+       implies M, R or W implies a valid line, commit, abort and snoop
+       updates take effect at their edge, and every read port returns the
+       flops of the set it is given.
      - prove at depth 3, cover to 8
    * - ``txc.sby``
      - A transaction has one end, a conflict in ACTIVE is reported in the
