@@ -75,6 +75,10 @@ Arrays and state
      - flops, 7 bits × 64 sets
      - Reset to 0.
 
+The state flops leave ``adl_tag`` only through set-indexed read ports. Each
+returns the eight ways of one set, and those of the fill engine also return
+the set's pseudo-LRU bits (Unit interfaces, section Shared tag state).
+
 The macros are single-port and have no write mask. A store that covers part
 of a row is therefore a read followed by a write. A fill writes one tag by
 reading the set's row, which it needs for victim choice anyway, and writing
