@@ -6,7 +6,9 @@ module gls_tb;
 
   localparam [31:0] IdValue = 32'h4144_4C01;
   localparam [31:0] BuildValue = SigBuild ? 32'h0078_6631 : 32'h0078_6630;
-  localparam integer NumLines = 16;
+  localparam integer NumLines = 25;
+  localparam integer SetLines = 16;
+  localparam [5:0] VictimSet = 6'd40;
   localparam integer WaitLimit = 3000;
   localparam integer NumOutputs = 22;
   localparam integer NumControls = 15;
@@ -15,8 +17,8 @@ module gls_tb;
   // encodings
   localparam [1:0] CtrlBegin = 2'd0, CtrlCommit = 2'd1, CtrlFence = 2'd3;
   localparam [1:0] StatusOk = 2'd0, StatusError = 2'd2;
-  localparam [2:0] CauseNone = 3'd0, CauseConflict = 3'd1;
-  localparam [1:0] ReqRdShared = 2'd0, ReqRdUnique = 2'd1;
+  localparam [2:0] CauseNone = 3'd0, CauseConflict = 3'd1, CauseInterrupt = 3'd6;
+  localparam [1:0] ReqRdShared = 2'd0, ReqRdUnique = 2'd1, ReqWrBack = 2'd2;
   localparam [1:0] MesiI = 2'd0, MesiS = 2'd1, MesiE = 2'd2;
   localparam SnpShared = 1'b0, SnpInval = 1'b1;
   localparam RspCompAck = 1'b1;
@@ -24,8 +26,11 @@ module gls_tb;
 
   // register offsets
   localparam [11:0] RegId = 12'h000, RegBuild = 12'h004, RegStatus = 12'h008;
+  localparam [11:0] RegControl = 12'h00c, RegFillError = 12'h010;
   localparam [11:0] RegLastAbort = 12'h014, RegLastAbortLine = 12'h018;
-  localparam [11:0] RegAbortsConflict = 12'h020, RegCommits = 12'h038;
+  localparam [11:0] RegAbortsConflict = 12'h020, RegAbortsInterrupt = 12'h034, RegCommits = 12'h038;
+  localparam [11:0] RegLoads = 12'h03c, RegStores = 12'h040, RegStoreDrops = 12'h050;
+  localparam [11:0] RegFillErrors = 12'h054, RegCycles = 12'h05c, RegUnmapped = 12'h060;
 
   reg clk = 1'b0;
   reg rst_n = 1'b1;
@@ -186,8 +191,10 @@ module gls_tb;
   reg [511:0] home_mem[0:NumLines-1];
   reg [511:0] core_view[0:NumLines-1];
 
+  // lines from SetLines on share one set, so that they can fill its eight ways and evict
   function automatic [37:0] line_of(input integer index);
-    line_of = {20'h5A3C1, 8'(index * 7 + 3), 4'h0, 6'(index)};
+    if (index < SetLines) line_of = {20'h5A3C1, 8'(index * 7 + 3), 4'h0, 6'(index)};
+    else line_of = {20'h5A3C2, 8'(index * 13 + 5), 4'h1, VictimSet};
   endfunction
 
   function automatic integer index_of(input [37:0] line);
@@ -303,7 +310,8 @@ module gls_tb;
   end
 
   // home node
-  // Reads are granted E from home_mem a few cycles after their REQ, write-backs
+  // Reads are granted from home_mem a few cycles after their REQ, E unless the
+  // sequence asks for an S grant or an errored fill of the line. Write-backs
   // and snoop data land in home_mem, and every credit is returned.
   reg [3:0] req_owed, rsp_owed, wb_owed, snp_data_owed;
   integer req_credits, rsp_credits, wb_credits, snp_data_credits;
@@ -311,6 +319,7 @@ module gls_tb;
   integer fill_count, fill_head;
   reg [37:0] fill_line[0:QueueSize-1];
   reg [3:0] fill_id[0:QueueSize-1];
+  reg [1:0] fill_op[0:QueueSize-1];
   integer fill_due[0:QueueSize-1];
   reg [7:0] comp_ack_wait;
   reg [15:0] write_back_open;
@@ -320,6 +329,18 @@ module gls_tb;
   integer ack_count, ack_head;
   reg [3:0] ack_queue[0:QueueSize-1];
   integer reads_seen, write_backs_seen;
+
+  // grants and write-backs per line
+  reg grant_shared[0:NumLines-1];
+  reg error_next[0:NumLines-1];
+  integer reads_of[0:NumLines-1];
+  reg [1:0] read_op[0:NumLines-1];
+  reg [1:0] grant_of[0:NumLines-1];
+  integer shared_grants, error_fills, error_fills_counted;
+  reg check_write_back_data = 1'b0;
+  integer write_back_beats;
+  integer last_write_back;
+  reg [1:0] last_write_back_op;
 
   // snoops asked for by the sequence
   reg snoop_wanted = 1'b0;
@@ -365,6 +386,7 @@ module gls_tb;
       snoop_wanted = 1'b0;
       snoop_answered = 1'b0;
       snoop_data_seen = 1'b0;
+      error_fills_counted = 0;
     end
   endtask
 
@@ -372,6 +394,15 @@ module gls_tb;
     home_reset();
     reads_seen = 0;
     write_backs_seen = 0;
+    shared_grants = 0;
+    error_fills = 0;
+    write_back_beats = 0;
+    last_write_back = -1;
+    for (i = 0; i < NumLines; i = i + 1) begin
+      grant_shared[i] = 1'b0;
+      error_next[i] = 1'b0;
+      reads_of[i] = 0;
+    end
   end
 
   function automatic home_idle;
@@ -402,9 +433,14 @@ module gls_tb;
           ReqRdShared, ReqRdUnique: begin
             reads_seen = reads_seen + 1;
             if (req[41:38] > 4'd7) fail($sformatf("read with MSHR id %0d", req[41:38]));
+            if (index >= 0) begin
+              reads_of[index] = reads_of[index] + 1;
+              read_op[index] = req[43:42];
+            end
             slot = (fill_head + fill_count) % QueueSize;
             fill_line[slot] = req[37:0];
             fill_id[slot] = req[41:38];
+            fill_op[slot] = req[43:42];
             fill_due[slot] = cycle + 6;
             fill_count = fill_count + 1;
           end
@@ -445,6 +481,13 @@ module gls_tb;
             fail($sformatf("write-back data for id %0d without its request", dat[515:512]));
           write_back_data[dat[515:512]] = 1'b1;
           index = index_of(write_back_line[dat[515:512]]);
+          last_write_back = index;
+          last_write_back_op = write_back_op[dat[515:512]];
+          if (check_write_back_data && index >= 0) begin
+            write_back_beats = write_back_beats + 1;
+            if (dat[511:0] !== core_view[index])
+              fail($sformatf("write-back data of line %0d is %0h, expected %0h", index, dat[511:0], core_view[index]));
+          end
           if (index >= 0) home_mem[index] = dat[511:0];
           slot = (ack_head + ack_count) % QueueSize;
           ack_queue[slot] = dat[515:512];
@@ -463,11 +506,27 @@ module gls_tb;
       end
 
       // fills
+      // An errored fill carries an S state and inverted data, which the block must ignore.
       fill_valid = 1'b0;
       if (fill_count > 0 && fill_credits > 0 && cycle >= fill_due[fill_head]) begin
         index = index_of(fill_line[fill_head]);
         fill_valid = 1'b1;
-        fill = {fill_id[fill_head], MesiE, 1'b0, index >= 0 ? home_mem[index] : 512'd0};
+        if (index < 0) begin
+          fill = {fill_id[fill_head], MesiE, 1'b0, 512'd0};
+        end else if (error_next[index]) begin
+          fill = {fill_id[fill_head], MesiS, 1'b1, ~home_mem[index]};
+          error_next[index] = 1'b0;
+          error_fills = error_fills + 1;
+          error_fills_counted = error_fills_counted + 1;
+          grant_of[index] = MesiI;
+        end else if (fill_op[fill_head] == ReqRdShared && grant_shared[index]) begin
+          fill = {fill_id[fill_head], MesiS, 1'b0, home_mem[index]};
+          shared_grants = shared_grants + 1;
+          grant_of[index] = MesiS;
+        end else begin
+          fill = {fill_id[fill_head], MesiE, 1'b0, home_mem[index]};
+          grant_of[index] = MesiE;
+        end
         comp_ack_wait[fill_id[fill_head]] = 1'b1;
         fill_credits = fill_credits - 1;
         fill_head = (fill_head + 1) % QueueSize;
@@ -538,6 +597,9 @@ module gls_tb;
   reg abort_seen = 1'b0;
   reg [2:0] abort_cause;
   integer abort_cycle;
+  integer loads_counted = 0;
+  integer stores_counted = 0;
+  integer commits_counted = 0;
 
   always @(negedge clk) begin
     if (rst_n && !in_reset) begin
@@ -587,6 +649,7 @@ module gls_tb;
       end
       @(negedge clk);
       ld_req_valid = 1'b0;
+      loads_counted = loads_counted + 1;
     end
   endtask
 
@@ -600,6 +663,18 @@ module gls_tb;
       if (load_error[id]) fail($sformatf("load %0d answered with error", id));
       expect_equal($sformatf("load %0d of line %0d doubleword %0d", id, index, dw), load_data[id],
                    core_view[index][64*dw+:64]);
+    end
+  endtask
+
+  task automatic load_check_error(input [5:0] id);
+    integer waited;
+    begin
+      waited = 0;
+      while (!load_done[id]) begin
+        wait_cycle($sformatf("the response to load %0d", id), waited);
+      end
+      checks = checks + 1;
+      if (load_error[id] !== 1'b1) fail($sformatf("load %0d answered without error after an errored fill", id));
     end
   endtask
 
@@ -622,6 +697,7 @@ module gls_tb;
       end
       @(negedge clk);
       st_req_valid = 1'b0;
+      stores_counted = stores_counted + 1;
       for (k = 0; k < 8; k = k + 1) if (be[k]) core_view[index][64*dw+8*k+:8] = data[8*k+:8];
     end
   endtask
@@ -652,18 +728,23 @@ module gls_tb;
     begin
       control(op, result);
       checks = checks + 1;
+      if (op == CtrlCommit && result === {StatusOk, 3'd0, CauseNone, 8'h00}) commits_counted = commits_counted + 1;
       if (result !== {status, depth, CauseNone, 8'h00})
         fail($sformatf("control op %0d answered %0h, expected status %0d depth %0d", op, result, status, depth));
     end
   endtask
 
-  task automatic apb_read(input [11:0] address, output [31:0] data);
+  integer apb_cycle;
+
+  task automatic apb_access(input write, input [11:0] address, input [31:0] write_data, output [31:0] data,
+                            output error);
     integer waited;
     begin
       psel = 1'b1;
       penable = 1'b0;
-      pwrite = 1'b0;
+      pwrite = write;
       paddr = address;
+      pwdata = write_data;
       @(negedge clk);
       penable = 1'b1;
       waited = 0;
@@ -671,10 +752,43 @@ module gls_tb;
         wait_cycle("pready_o", waited);
       end
       data = prdata;
-      if (pslverr !== 1'b0) fail($sformatf("pslverr_o is %b reading %0h", pslverr, address));
+      error = pslverr;
+      apb_cycle = cycle;
       @(negedge clk);
       psel = 1'b0;
       penable = 1'b0;
+      pwrite = 1'b0;
+    end
+  endtask
+
+  task automatic apb_read(input [11:0] address, output [31:0] data);
+    reg error;
+    begin
+      apb_access(1'b0, address, 32'd0, data, error);
+      if (error !== 1'b0) fail($sformatf("pslverr_o is %b reading %0h", error, address));
+    end
+  endtask
+
+  task automatic apb_write(input [11:0] address, input [31:0] data);
+    reg [31:0] unused;
+    reg error;
+    begin
+      apb_access(1'b1, address, data, unused, error);
+      checks = checks + 1;
+      if (error !== 1'b0) fail($sformatf("pslverr_o is %b writing %0h", error, address));
+    end
+  endtask
+
+  // an access that must be refused, and a refused read returns 0
+  task automatic apb_expect_error(input write, input [11:0] address, input [31:0] write_data);
+    reg [31:0] data;
+    reg error;
+    begin
+      apb_access(write, address, write_data, data, error);
+      checks = checks + 1;
+      if (error !== 1'b1)
+        fail($sformatf("pslverr_o is %b for a %0s of %03h", error, write ? "write" : "read", address));
+      if (!write) expect_equal($sformatf("refused read of %03h", address), data, 32'd0);
     end
   endtask
 
@@ -733,6 +847,10 @@ module gls_tb;
       load_pending = 64'd0;
       ctrl_done = 1'b0;
       abort_seen = 1'b0;
+      irq = 1'b0;
+      loads_counted = 0;
+      stores_counted = 0;
+      commits_counted = 0;
       for (i = 0; i < NumLines; i = i + 1) core_view[i] = home_mem[i];
       #1;
       control_check = 1'b1;
@@ -767,7 +885,8 @@ module gls_tb;
   task automatic summary;
     integer n;
     begin
-      $display("gls: checks %0d, REQ reads %0d, write-backs %0d", checks, reads_seen, write_backs_seen);
+      $display("gls: checks %0d, REQ reads %0d, write-backs %0d, S grants %0d, errored fills %0d", checks,
+               reads_seen, write_backs_seen, shared_grants, error_fills);
       $display("gls: macro accesses with unknown controls before the first release %0d, after it %0d",
                macro_faults_early, macro_faults);
       for (n = 0; n < NumOutputs; n = n + 1)
@@ -786,6 +905,8 @@ module gls_tb;
 
   // sequence
   integer waited;
+  integer count;
+  reg [31:0] value;
   initial begin
     // power-on with every flop and macro word unknown
     repeat (3) @(posedge clk);
@@ -859,6 +980,153 @@ module gls_tb;
     control_expect(CtrlCommit, StatusError, 3'd0);
     wait_idle();
 
+    step = "write-back";
+    for (i = 0; i < 8; i = i + 1) store(SetLines + i, i, {8'(i), 56'h00c0_ffee_0000_00} | 64'(i * 3), 8'hff);
+    control_expect(CtrlFence, StatusOk, 3'd0);
+    wait_idle();
+    check_write_back_data = 1'b1;
+    write_back_beats = 0;
+    count = write_backs_seen;
+    load(6'd16, SetLines + 8, 6);
+    wait_idle();
+    checks = checks + 1;
+    if (write_backs_seen != count + 1 || write_back_beats != 1)
+      fail($sformatf("a miss into a set of eight dirty lines sent %0d write-back(s) and %0d data beat(s)",
+                     write_backs_seen - count, write_back_beats));
+    else if (last_write_back < SetLines || last_write_back >= SetLines + 8 || last_write_back_op !== ReqWrBack)
+      fail($sformatf("write-back op %0d of line %0d, expected WR_BACK of a line of set %0d", last_write_back_op,
+                     last_write_back, VictimSet));
+    expect_equal("WB_ACK credits held by the home node after the write-back", ack_credits, 4);
+    for (i = 0; i < 9; i = i + 1) load(6'(17 + i), SetLines + i, i < 8 ? i : 6);
+    wait_idle();
+    check_write_back_data = 1'b0;
+    $display("gls: write-backs in the victim set %0d, data beats checked %0d", write_backs_seen - count,
+             write_back_beats);
+
+    step = "shared grant";
+    grant_shared[11] = 1'b1;
+    load(6'd26, 11, 0);
+    wait_idle();
+    checks = checks + 1;
+    if (reads_of[11] != 1 || read_op[11] !== ReqRdShared || grant_of[11] !== MesiS)
+      fail($sformatf("load miss sent %0d read(s), last op %0d granted %0d, expected one RD_SHARED granted S",
+                     reads_of[11], read_op[11], grant_of[11]));
+    store(11, 3, 64'h5a5a_0011_2233_a5a5, 8'hff);
+    control_expect(CtrlFence, StatusOk, 3'd0);
+    wait_idle();
+    checks = checks + 1;
+    if (reads_of[11] != 2 || read_op[11] !== ReqRdUnique || grant_of[11] !== MesiE)
+      fail($sformatf("store to an S line sent %0d read(s) in all, last op %0d granted %0d, expected RD_UNIQUE",
+                     reads_of[11], read_op[11], grant_of[11]));
+    load(6'd27, 11, 3);
+    load(6'd28, 11, 0);
+    grant_shared[11] = 1'b0;
+    snoop(SnpShared, 1'b0, 11);
+    checks = checks + 1;
+    if (snoop_state !== MesiS || snoop_has_data !== 1'b1)
+      fail($sformatf("SNP_SHARED of an upgraded M line answered state %0d data %b", snoop_state, snoop_has_data));
+    else expect_equal("snoop data of the upgraded line", snoop_data, core_view[11]);
+    wait_idle();
+
+    step = "fill error";
+    error_next[12] = 1'b1;
+    load_issue(6'd29, 12, 1);
+    load_check_error(6'd29);
+    error_next[13] = 1'b1;
+    store(13, 2, 64'hdead_0000_beef_0000, 8'hff);
+    control_expect(CtrlFence, StatusOk, 3'd0);
+    wait_idle();
+    checks = checks + 1;
+    if (error_next[12] || error_next[13] || read_op[13] !== ReqRdUnique)
+      fail("the errored fills were not both asked for, the store by RD_UNIQUE");
+    // the dropped doubleword may read either value, so only the others are loaded
+    core_view[13] = home_mem[13];
+    apb_expect(RegFillError, 32'd1);
+    apb_expect(RegFillErrors, error_fills_counted);
+    apb_expect(RegStoreDrops, 32'd1);
+    apb_write(RegFillError, 32'hffff_fffe);
+    apb_expect(RegFillError, 32'd1);
+    apb_write(RegFillError, 32'd1);
+    apb_expect(RegFillError, 32'd0);
+    load(6'd30, 12, 1);
+    load(6'd31, 13, 0);
+    load(6'd32, 13, 7);
+    wait_idle();
+
+    step = "interrupt";
+    control_expect(CtrlBegin, StatusOk, 3'd1);
+    load(6'd33, 14, 0);
+    store(14, 2, 64'h1a2b_3c4d_5e6f_7081, 8'hff);
+    control_expect(CtrlFence, StatusOk, 3'd1);
+    apb_expect(RegStatus, 32'h0000_0011);
+    abort_ready = 1'b0;
+    @(negedge clk);
+    irq = 1'b1;
+    waited = 0;
+    while (abort_valid !== 1'b1) wait_cycle("abort_valid_o after irq_i", waited);
+    $display("gls: abort report %0d cycles after irq_i rose", waited);
+    irq = 1'b0;
+    expect_equal("abort cause of an interrupt", abort_status, CauseInterrupt);
+    repeat (3) begin
+      @(negedge clk);
+      checks = checks + 1;
+      if (abort_valid !== 1'b1 || abort_status !== CauseInterrupt)
+        fail($sformatf("abort report not held while abort_ready_i is low (valid %b cause %0d)", abort_valid,
+                       abort_status));
+    end
+    if (abort_seen) fail("abort report taken while abort_ready_i was low");
+    @(posedge clk);
+    #1 abort_ready = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    checks = checks + 1;
+    if (!abort_seen || abort_cause !== CauseInterrupt) fail("the interrupt abort report was not taken");
+    if (abort_valid !== 1'b0) fail("abort_valid_o still high after the report was taken");
+    abort_seen = 1'b0;
+    core_view[14] = home_mem[14];
+    apb_expect(RegLastAbort, {29'd0, CauseInterrupt});
+    apb_expect(RegLastAbortLine, 32'd0);
+    apb_expect(RegAbortsInterrupt, 32'd1);
+    apb_expect(RegStatus, 32'd0);
+    control_expect(CtrlCommit, StatusError, 3'd0);
+    load(6'd34, 14, 2);
+    load(6'd35, 14, 0);
+    wait_idle();
+
+    step = "register writes";
+    apb_expect(RegLoads, loads_counted);
+    apb_expect(RegStores, stores_counted);
+    apb_expect(RegCommits, commits_counted);
+    apb_expect(RegFillErrors, error_fills_counted);
+    apb_expect_error(1'b1, RegUnmapped, 32'hffff_ffff);
+    apb_expect_error(1'b0, RegUnmapped, 32'd0);
+    apb_expect_error(1'b1, 12'hffc, 32'hffff_ffff);
+    apb_expect_error(1'b1, RegControl + 12'd2, 32'hffff_ffff);
+    apb_expect_error(1'b1, RegId, 32'd0);
+    apb_expect(RegId, IdValue);
+    apb_expect(RegLoads, loads_counted);
+    apb_write(RegControl, 32'hffff_ffff);
+    count = apb_cycle;
+    apb_expect(RegControl, 32'd0);
+    apb_read(RegCycles, value);
+    checks = checks + 1;
+    if (value > apb_cycle - count + 2 || value + 4 < apb_cycle - count)
+      fail($sformatf("CYCLES reads %0d %0d cycles after the counter clear", value, apb_cycle - count));
+    loads_counted = 0;
+    stores_counted = 0;
+    commits_counted = 0;
+    error_fills_counted = 0;
+    apb_expect(RegLoads, 32'd0);
+    apb_expect(RegStores, 32'd0);
+    apb_expect(RegCommits, 32'd0);
+    apb_expect(RegAbortsConflict, 32'd0);
+    apb_expect(RegAbortsInterrupt, 32'd0);
+    apb_expect(RegStoreDrops, 32'd0);
+    apb_expect(RegFillErrors, 32'd0);
+    apb_expect(RegLastAbort, {29'd0, CauseInterrupt});
+    load(6'd36, 0, 0);
+    apb_expect(RegLoads, loads_counted);
+
     step = "reset in traffic";
     store(6, 0, 64'h1111_2222_3333_4444, 8'hff);
     store(7, 4, 64'h6666_7777_8888_9999, 8'hff);
@@ -886,6 +1154,9 @@ module gls_tb;
     load(6'd15, 8, 2);
     control_expect(CtrlFence, StatusOk, 3'd0);
     wait_idle();
+    apb_expect(RegLoads, loads_counted);
+    apb_expect(RegStores, stores_counted);
+    apb_expect(RegFillError, 32'd0);
 
     summary();
   end
