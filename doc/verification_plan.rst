@@ -1050,6 +1050,12 @@ Other checks
    * - ``make synth``, ``make pnr``
      - Synthesis of the full design, and layout of each build at 400 MHz.
      - exists
+   * - ``make gls``
+     - The synthesized netlist of each build in Icarus from unknown state,
+       with its own harness, and under Verilator with ``smoke``,
+       ``tx_commit_latency``, ``tx_conflict_latency`` and
+       ``reset_mid_traffic``. Runs outside CI.
+     - exists
 
 Formal proofs
 -------------
@@ -1197,3 +1203,26 @@ beyond that one.
    * - m54 to m69 (16 rows)
      - ``tb_tag``, ``tb_txc``, ``tb_snoop``, ``tb_sig``, ``tb_miss``
      - 16 killed
+
+Gate-level run
+--------------
+
+``make gls`` simulates the netlist that ``make synth`` writes for each build.
+Icarus starts it with every flop, latch and macro word unknown, under a
+harness that plays the core, the home node and the APB3 master and takes its
+expected values from its own line model and counts. The harness resets the
+block, brings the link up and reads the identification registers. It then
+runs plain loads and stores, a commit, a conflict abort, a WR_BACK of a dirty
+victim with its WB_ACK, an S grant upgraded by RD_UNIQUE, errored fills for a
+load and a store, an abort on ``irq_i`` with the report held until it is
+taken, register writes and refused accesses, and a reset in traffic. Every
+wait is on a handshake or a message and is bounded by a cycle watchdog.
+
+The run fails unless every control output is known from the fall of
+``rst_ni`` and low until edge 2, every output bit is known from link-up, every flop with a reset
+and the clock-gate latch is known after each reset, no macro is accessed
+with an unknown control after the first release, and every data, response,
+message and register check passes. Verilator then runs ``smoke``,
+``tx_commit_latency``, ``tx_conflict_latency`` and ``reset_mid_traffic`` of
+the top-level testbench on the netlist, which checks function without
+unknown values.
