@@ -183,15 +183,18 @@ out is in the protocol model chapter.
 | Transactions, two lines, both caches in transactions, with liveness | 5,891,625 | no error (944 s) |
 | Transactions and pipelines as first specified, progress with a lost WB_ACK | | fail as expected |
 
-Gate-level run (`make gls`, outside CI). In Icarus, from unknown state,
-every flop with a reset and the clock-gate latch is known after each reset
-(5,699 in adl-base, 7,747 in adl-sig), and all 38 data, response and register
-checks of the harness pass in both builds. The output check failed because
-the REQ and DAT out payload registers had no reset and were unknown until
-their first message. They have been reset since. The gate-level run has not been repeated since. The top-level tests
-`smoke`, `tx_commit_latency`, `tx_conflict_latency` and `reset_mid_traffic`
-pass on both netlists under Verilator, which shows function but no unknown
-values.
+Gate-level run (`make gls`, outside CI), on netlists of `make synth` from
+the RTL with the reset of the REQ and DAT out payload registers. In Icarus,
+from unknown state, every flop with a reset and the clock-gate latch is known
+after each reset (6,259 in adl-base, 8,307 in adl-sig), no output carries an
+unknown bit after link-up, payloads included, and all 116 checks of the
+harness pass in both builds. Besides loads, stores, a commit, a conflict
+abort and a reset in traffic, the netlist sends a WR_BACK of a dirty victim
+and takes its WB_ACK, takes an S grant and upgrades the line by RD_UNIQUE,
+receives errored fills, aborts a transaction on `irq_i` and takes register
+writes. The top-level tests `smoke`, `tx_commit_latency`,
+`tx_conflict_latency` and `reset_mid_traffic` pass on both netlists under
+Verilator, which shows function but no unknown values.
 
 ## Known issues
 
@@ -227,7 +230,5 @@ values.
   first, not oldest first.
 - The load replay bound of 5 cycles holds under drain pressure only. Snoop
   and fill traffic on the load's way is outside it.
-- The Icarus harness of `make gls` sends no write-back, grants only E and
-  drives no fill error, irq or APB write.
 - `.ci/run` has not been timed whole since the testbench is built optimized,
   so the aim of 40 minutes on eight cores is not shown.
