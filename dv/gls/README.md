@@ -20,7 +20,8 @@ design. The home node grants reads E unless a step asks for an S grant or an
 errored fill of the line, and takes every write-back and snoop beat. An
 errored fill carries state S and inverted data, which the block must ignore.
 Every wait is on a handshake or a message and ends the run after 3,000
-cycles, so the steps do not depend on the cycle timing of the design.
+cycles. A fixed number of cycles is checked only where the interface
+chapter gives a bound, for the snoop response and the conflict abort.
 
 | Step | Content |
 | --- | --- |
