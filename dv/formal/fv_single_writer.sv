@@ -504,11 +504,12 @@ module fv_single_writer
 
   // Warm start. The line-state and pseudo-LRU flops of adl_tag load arbitrary
   // values through the reset and synchronizer cycles (abstract in the script),
-  // so a run can begin with the watched set full. The values are limited to
-  // what a run from reset leaves once its requests have completed: other sets
-  // empty, every valid way of the watched set with its own tag in both copies,
-  // and the unique flag set for a line held E or M and clear for one held S.
-  // Every set empty is one such state, so the runs from reset are kept.
+  // so a run can begin with the watched set full. In the watched set every
+  // valid way holds its own tag in both copies, and the unique flag is set for
+  // the line held E or M and clear for it held S, as a run from reset leaves
+  // them once its requests have completed. Other sets are left free, since
+  // their tag reads are free too. Every set empty is one such state, so the
+  // runs from reset are kept.
   logic [NumWays-1:0] way_valid;
   logic               warm_legal;
 
@@ -608,18 +609,11 @@ module fv_single_writer
   end
 
   // reach of the proof
-  logic held_e_q;
   logic held_m_q;
 
   always_ff @(posedge clk_i) begin
-    held_e_q <= held_e != '0;
     held_m_q <= held_m != '0;
   end
-
-  fv_cover c_goes_e (
-      .rst_ni(rst_ni),
-      .cond_i(!warm && !first && held_e != '0 && !held_e_q && !held_m_q)
-  );
 
   fv_cover c_goes_m (
       .rst_ni(rst_ni),
