@@ -1103,7 +1103,7 @@ depth given.
      - prove at depth 12, cover to 32
    * - ``single_writer.sby``
      - The single-writer property at the fabric port, described below.
-     - bmc to depth 16 on each build, cover to 16
+     - bmc to depth 12 on each build from reset or a warm set, cover to 18
 
 The single-writer proof runs on the whole block in a reduced configuration
 with 4 MSHRs, 2 load-wait and 2 overlay entries, 6 store-buffer entries, 2
@@ -1111,14 +1111,34 @@ write-back entries, 1 fill buffer, 2 snoop-queue entries and a nesting depth
 of 1. The solver picks one line address and holds it, and the tag macros keep
 only the word of that line's set. The data macros return arbitrary data. The
 clock gate passes every edge, so its enable is checked in simulation only.
+The script splits wide cells by the bits that are read, so the line data,
+which no property reads, is left out of the model.
+
+A run starts from reset or from a warm set. The line-state and pseudo-LRU
+flops of ``adl_tag`` take free values in the reset cycle and the two
+synchronizer cycles (the Yosys ``abstract`` pass), and the harness limits
+them at those steps to what a run from reset leaves once its requests have
+completed. Each valid way of the chosen set holds its own tag, the same in
+both copies, and the flag below is set when the chosen line is held E or M
+and clear when it is held S. R and W keep their reset values, and the rest
+of the block starts from reset, so the link comes up and the credits flow as
+after any reset. A set with every way invalid is one of these states, so
+every trace from reset is kept. The warm set saves the eight misses that
+would otherwise fill the set before a valid line can be evicted. The warm
+state itself pairs a full set with link and credit counters at their reset
+values, which no run from reset reaches, so it adds traces to the proof and
+removes none. The other sets can hold any state, as their tag reads are
+free. The first reset lasts one cycle, and later resets are free.
+
 The environment is the core and the home node of `Interface
 <interface.rst>`__, with the register port idle. Requests are held until
 taken, load ids are not reused while open, and the home node holds two
 credits in each of its pools. A fill answers an open read with a grant that
 its request allows, a WB_ACK follows the write-back data, and snoops use ids
 0 to 3, none reused while its SNP_RSP or data beat is due. Lines are
-serialized, so no fill arrives while a snoop of its line is open, and no
-snoop of a line arrives from its fill to its COMP_ACK.
+serialized, so no fill arrives while a snoop of its line is open, no snoop
+of a line arrives from its fill to its COMP_ACK, and a snoop of a line waits
+for the SNP_RSP and data beat of the one before it.
 
 A monitor at the fabric port keeps a unique flag for the chosen line. A fill
 of the line that grants E sets the flag. A fill that grants S or has
@@ -1146,16 +1166,77 @@ cache holds the line, the properties below give one writer per line.
      - A data beat of the line is sent only if its WR_BACK, WR_CLEAN or
        SNP_RSP met the rules above.
 
-The proof is bounded to depth 16 on both builds. That depth takes in the
-first install of a line granted E (step 15). It ends before the chosen line
-can be M, send owner data or be written back, so the rules on owner data
-and write-backs are exercised in simulation only. The
-cover task narrows the environment to accesses and snoops of the chosen
-line and a home node that returns every credit at once, and reaches a line
-held E at step 15. In longer runs outside ``make formal``, the line was
-first held M at step 18, and owner data, a downgrade by a snoop and a
-write-back of the line were not reached by step 19. Step 20 did not finish
-in seven minutes.
+The cover task narrows the environment to loads of the chosen set, stores
+and snoops of the chosen line, no control operations or interrupts, fills
+without errors and a home node that returns each credit as soon as it may.
+Each trace it finds is therefore also a trace of the proof. The link is up
+from step 4 in every run.
+
+.. list-table:: Single-writer cover points
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Cover point
+     - Event
+     - Step
+   * - ``c_snoop_downgrade``
+     - SNP_SHARED takes an M line to S, and its SNP_RSP carries data.
+     - 9
+   * - ``c_goes_m``
+     - A store turns the chosen line from E to M.
+     - 10
+   * - ``c_snoop_writeback``
+     - A snoop of the line is answered with data from a WR_BACK that has no
+       WB_ACK yet.
+     - 13
+   * - ``c_writeback_beat``
+     - The data beat of a WR_BACK of the line, evicted dirty by a fill of
+       another line of its set.
+     - 16
+
+The proof is bounded to depth 12 on both builds, that is steps 0 to 11.
+It takes in a line going M and a snoop downgrade with owner data, and ends
+before the snoop that meets a write-back and the write-back's data beat.
+The aim of eight steps past the deepest cover point (depth 25) is not met,
+and the proof is not unbounded. Traces through a write-back of the line are
+longer than the proof, so the rules on its snoop data and its beat are
+checked only in simulation.
+
+.. list-table:: Single-writer task times (``make formal``, bitwuzla)
+   :header-rows: 1
+   :widths: 16 40 18 26
+
+   * - Task
+     - Result
+     - Time
+     - Machine load
+   * - ``base``
+     - passed, bounded to depth 12
+     - 374 s (346 s CPU)
+     - 9.7 (8.6 to 11.7)
+   * - ``sig``
+     - passed, bounded to depth 12
+     - 354 s (336 s CPU)
+     - 11.3 (9.4 to 12.0)
+   * - ``cover``
+     - every point reached by step 16
+     - 406 s (377 s CPU)
+     - 10.6 (8.6 to 13.5)
+
+Each task was run with the sby command that ``make formal`` uses, beside
+one other task of this proof. The time is the elapsed time that sby
+reported, with the CPU time, which ``make formal`` prints, in brackets. The
+load is the one-minute load average of the eight-core machine, mean and
+range over samples taken every 30 seconds during the run, with other work
+on the machine. Step 11 takes most of each proof task.
+
+The engines were compared on the RTL before the set-indexed line-state
+ports. Yices and abc ``bmc3`` spent more than two and four minutes on step
+4, where the pipes first see the warm set, and boolector more than six
+minutes on step 9, so each task runs bitwuzla alone. A depth-26 run of the
+adl-base task with bitwuzla finished step 11 after 5 minutes 50 seconds and
+was stopped two minutes into step 12, at a load of about 13. Abc ``pdr``,
+tried for an unbounded result, was stopped after three minutes at frame 9.
 
 The same rules are concurrent assertions (``a_single_writer_held``,
 ``a_single_writer_wb``, ``a_single_writer_snoop`` and
