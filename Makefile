@@ -36,10 +36,18 @@ list_entries = $(shell sed -e 's|//.*||' rtl/adl_$(1).f)
 syn_files = $(patsubst rtl/adl_clock_gate.sv,rtl/syn/adl_clock_gate.sv,$(filter-out rtl/sim/% +%,$(call list_entries,$(1))))
 syn_defines = $(patsubst +define+%,-D %,$(filter +define+%,$(call list_entries,$(1))))
 
-# yosys-abc can hang where TERM is unset and TMPDIR is long
+# yosys-abc can hang where TERM is unset and TMPDIR is long, and a flow job
+# runs on NUM_CORES cores, one at a time
+NUM_CORES ?= 4
 ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk ADL_ROOT=$(CURDIR) ADL_BUILD=$(1) \
-  WORK_HOME=$(CURDIR)/build/$(2)/$(1) FLOW_VARIANT=$(1)
+  WORK_HOME=$(CURDIR)/build/$(2)/$(1) FLOW_VARIANT=$(1) NUM_CORES=$(NUM_CORES)
+
+# the flow reads the delay target of synthesis from the SDC into clock_period.txt,
+# and maps without one when the file is empty
+check_period = period=$(CURDIR)/build/$(2)/$(1)/results/asap7/$(TOP)_$(1)/$(1)/clock_period.txt; \
+  grep -Eqx '[0-9]+(\.[0-9]+)?' $$period 2> /dev/null \
+  || { echo "$(3): no clock period in $$period, synthesis had no delay target"; exit 1; }
 
 .PHONY: all lint elab test test-builds model synth pnr coverage formal mutants clean
 
@@ -322,8 +330,6 @@ include syn/blocks/partition.mk
 
 .PHONY: budgets pnr-report
 
-# the layout runs one flow job at a time on NUM_CORES cores
-NUM_CORES ?= 4
 PNR_BUILD ?= base
 build_blocks = $(ADL_SHARED_BLOCKS) $(ADL_BUILD_BLOCKS) $(if $(filter sig,$(1)),$(ADL_SIG_BLOCKS))
 PNR_BLOCKS := $(call build_blocks,$(PNR_BUILD))
@@ -348,6 +354,7 @@ synth:
 	echo "synth: $(build) build"; \
 	$(call ORFS,$(build),syn) synth > build/syn/$(build).log 2>&1 \
 	  || { tail -30 build/syn/$(build).log; echo "synth: $(build) build FAILED"; exit 1; }; \
+	$(call check_period,$(build),syn,synth); \
 	$(call ORFS,$(build),syn) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=adl_timing \
 	  ADL_STAGE=synth ADL_TIMING_REPORT=$(CURDIR)/build/syn/$(build)/timing.rpt \
 	  >> build/syn/$(build).log 2>&1 \
@@ -365,6 +372,7 @@ budgets:
 	$(call ORFS,$(build),syn-units) synth SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 \
 	  > build/syn/$(build)-units.log 2>&1 \
 	  || { tail -30 build/syn/$(build)-units.log; echo "budgets: $(build) build FAILED"; exit 1; }; \
+	$(call check_period,$(build),syn-units,budgets); \
 	rm -rf build/syn/$(build)/budget; \
 	ADL_LIBS="$(SYN_LIBS)" ADL_TOP=$(TOP) ADL_SDC=$(CURDIR)/syn/constraints.sdc \
 	  ADL_NETLIST=$(CURDIR)/build/syn-units/$(build)/results/asap7/$(TOP)_$(build)/$(build)/1_2_yosys.v \

@@ -1,7 +1,10 @@
 # times in ps, loads in fF (ASAP7 library units)
-set clock_period 2500
 
-create_clock -name clk -period $clock_period [get_ports clk_i]
+# The flow takes the synthesis delay target from the first line of the form
+# set clk_period <value>, so the period is set under exactly that name.
+set clk_period 2500
+
+create_clock -name clk -period $clk_period [get_ports clk_i]
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]

@@ -1,9 +1,8 @@
-# times in ps, loads in fF (ASAP7 library units)
-set clock_period 2500
-
-create_clock -name clk -period $clock_period [get_ports clk_i]
+# times in ps, loads in fF (ASAP7 library units); clk_period is set by the
+# block's own SDC, where the flow reads it
+create_clock -name clk -period $clk_period [get_ports clk_i]
 if { [llength [get_ports -quiet clk_rw_i]] > 0 } {
-  create_clock -name clk_rw -period $clock_period [get_ports clk_rw_i]
+  create_clock -name clk_rw -period $clk_period [get_ports clk_rw_i]
 }
 
 # Port budgets are taken against a virtual clock whose source latency is the
@@ -11,7 +10,7 @@ if { [llength [get_ports -quiet clk_rw_i]] > 0 } {
 # of a port path sits in another block and is clocked that late too, and a
 # network latency on a virtual clock would be dropped once the clocks are
 # propagated after CTS.
-create_clock -name clk_io -period $clock_period
+create_clock -name clk_io -period $clk_period
 set_clock_latency -source 80 [get_clocks clk_io]
 
 set data_inputs [all_inputs -no_clocks]
