@@ -359,11 +359,14 @@ synth:
 	  ADL_STAGE=synth ADL_TIMING_REPORT=$(CURDIR)/build/syn/$(build)/timing.rpt \
 	  >> build/syn/$(build).log 2>&1 \
 	  || { tail -30 build/syn/$(build).log; echo "synth: timing of the $(build) build FAILED"; exit 1; };)
-	@$(MAKE) --no-print-directory budgets
-	@python3 syn/report.py $(foreach build,$(BUILDS),build/syn/$(build)/timing.rpt)
+	@status=0; \
+	$(MAKE) --no-print-directory budgets || status=1; \
+	python3 syn/report.py $(foreach build,$(BUILDS),build/syn/$(build)/timing.rpt) || status=1; \
+	exit $$status
 
 # Units are kept apart in a second, hierarchical synthesis of each build, which
-# gives the cells and flops per unit and the port budgets of the hardened blocks.
+# gives the cells and flops per unit, the worst path of every crossing between
+# hardened blocks and the port budgets of the blocks.
 budgets:
 	@command -v sta > /dev/null || { echo "budgets: sta not found on PATH"; exit 1; }
 	@$(foreach build,$(BUILDS),\

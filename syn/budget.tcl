@@ -100,6 +100,124 @@ foreach unit [concat $::env(ADL_UNITS) {(top)}] {
 }
 puts $channel "total $all_cells [dict size $flops]"
 puts $channel [format "setup_ws %.1f" [sta::worst_slack -max]]
+puts $channel [format "hold_ws %.1f" [sta::worst_slack -min]]
+
+# Crossings: every net that leaves a hardened block or the top's own logic
+# for another is found at the block pins, and each load pin on it takes the
+# worst path through it. A top-level port belongs to the top.
+set block_of [dict create]
+foreach pair $::env(ADL_BLOCKS) {
+  lassign [split $pair =] inst module
+  dict set block_of $inst $module
+}
+
+proc place_of { name } {
+  foreach inst [dict keys $::block_of] {
+    if { [string first "$inst/" $name] == 0 } {
+      return $inst
+    }
+  }
+  set first [lindex [split $name /] 0]
+  if { $first eq $name } {
+    return port
+  }
+  return [expr { [lsearch -exact $::env(ADL_UNITS) $first] >= 0 ? $first : "top" }]
+}
+
+proc block_of_place { place } {
+  return [expr { [dict exists $::block_of $place] ? [dict get $::block_of $place] : $::env(ADL_TOP) }]
+}
+
+set worst [dict create]
+foreach inst [dict keys $block_of] {
+  foreach pin [get_pins $inst/*] {
+    if { [lsearch -exact {clk_i clk_rw_i rst_ni} [regsub {\[[0-9]+\]$} [$pin port_name] ""]] >= 0 } {
+      continue
+    }
+    set driver ""
+    set loads {}
+    set iterator [$pin connected_pin_iterator]
+    while { [$iterator has_next] } {
+      set other [$iterator next]
+      if { [$other is_leaf] || [$other is_top_level_port] } {
+        if { [$other is_driver] } {
+          set driver $other
+        } else {
+          lappend loads $other
+        }
+      }
+    }
+    $iterator finish
+    if { $driver eq "" } {
+      continue
+    }
+    set from [block_of_place [place_of [get_full_name $driver]]]
+    foreach load $loads {
+      set to [block_of_place [place_of [get_full_name $load]]]
+      if { $from eq $to } {
+        continue
+      }
+      foreach {check property} {setup slack_max hold slack_min} {
+        set slack [get_property $load $property]
+        if { $slack eq "INF" || $slack eq "" || abs($slack) > 1e20 } {
+          continue
+        }
+        set key [list $check $from $to]
+        if { ![dict exists $worst $key] || $slack < [lindex [dict get $worst $key] 0] } {
+          dict set worst $key [list $slack $load]
+        }
+      }
+    }
+  }
+}
+
+# the worst path of each crossing, with the units it runs through in order
+foreach check {setup hold} {
+  puts $channel "begin crossings $check"
+  foreach key [lsort [dict keys $worst "$check *"]] {
+    lassign [dict get $worst $key] slack load
+    set ends [find_timing_paths -through $load -path_delay [expr { $check eq "setup" ? "max" : "min" }] \
+      -group_path_count 1 -endpoint_path_count 1]
+    set end ""
+    foreach candidate $ends {
+      if { $end eq "" || [$candidate slack] < [$end slack] } {
+        set end $candidate
+      }
+    }
+    if { $end eq "" } {
+      error "no $check path through [get_full_name $load]"
+    }
+    # The path is listed from its end back to the clock source. get_property
+    # crashes on a top-level port, which is asked as a clock source instead.
+    set pins {}
+    foreach pin [lreverse [[$end path] pins]] {
+      if { [$pin is_top_level_port] ? ![sta::is_clock_src $pin] : ![get_property $pin is_clock] } {
+        lappend pins $pin
+      }
+    }
+    # each unit after the first is named with the net the path enters it on
+    set chain {}
+    set last ""
+    foreach pin $pins {
+      set place [place_of [get_full_name $pin]]
+      if { $place eq $last } {
+        continue
+      }
+      set entry $place
+      if { $last ne "" && $place ni {port top} && ![$pin is_top_level_port] } {
+        set net [get_full_name [get_nets -of_objects $pin]]
+        append entry ":" [string range $net [string length "$place/"] end]
+      }
+      lappend chain $entry
+      set last $place
+    }
+    puts $channel [format "crossing %s %s %s %.1f %s %s %s" $check [lindex $key 1] [lindex $key 2] \
+      [sta::time_sta_ui [$end slack]] [get_full_name [lindex $pins 0]] [get_full_name [lindex $pins end]] \
+      [join $chain ">"]]
+  }
+  puts $channel "end crossings $check"
+}
+puts $channel "done"
 close $channel
 
 set out_dir $::env(ADL_BUDGET_DIR)

@@ -12,6 +12,11 @@ CORNERS = ("WC", "BC")
 SLACKS = ("setup_ws", "setup_tns", "hold_ws")
 LAYOUT = ("area", "utilization", "skew_setup", "skew_hold")
 NUMBER = re.compile(r"-?[0-9]+(\.[0-9]+)?")
+CHECKS = ("setup", "hold")
+CLOCK_PS = 2500
+
+# setup slack a block crossing keeps before placement, for wire and clock skew
+CROSSING_MARGIN = 300.0
 
 
 def parse(path, block_ports=False):
@@ -104,7 +109,7 @@ def print_table(header, rows):
 
 
 def units(paths):
-    """Print the cells and flops per unit written by syn/budget.tcl."""
+    """Print the cells and flops per unit and the crossings written by syn/budget.tcl."""
     failed = False
     for path in paths:
         build = path.parent.name
@@ -114,20 +119,36 @@ def units(paths):
             continue
         rows = []
         total = None
-        slack = None
-        for line in path.read_text().splitlines():
+        slack = {}
+        crossings = {}
+        section = None
+        lines = path.read_text().splitlines()
+        for index, line in enumerate(lines):
             fields = line.split()
             if len(fields) == 5 and fields[0] == "unit" and fields[3].isdigit() and fields[4].isdigit():
                 rows.append([fields[1], fields[2], int(fields[3]), int(fields[4])])
             elif len(fields) == 3 and fields[0] == "total" and fields[1].isdigit() and fields[2].isdigit():
                 total = [int(fields[1]), int(fields[2])]
-            elif len(fields) == 2 and fields[0] == "setup_ws" and NUMBER.fullmatch(fields[1]):
-                slack = float(fields[1])
-            else:
+            elif len(fields) == 2 and fields[0] in ("setup_ws", "hold_ws") and NUMBER.fullmatch(fields[1]):
+                slack[fields[0]] = float(fields[1])
+            elif len(fields) == 3 and fields[:2] == ["begin", "crossings"] and fields[2] in CHECKS:
+                section = fields[2]
+                crossings[section] = []
+            elif len(fields) == 3 and fields[:2] == ["end", "crossings"] and fields[2] == section:
+                section = None
+            elif section and len(fields) == 8 and fields[:2] == ["crossing", section] \
+                    and NUMBER.fullmatch(fields[4]):
+                crossings[section].append([section, fields[2], fields[3], float(fields[4])] + fields[5:])
+            elif line != "done" or index != len(lines) - 1:
                 print(f"{build}: unparsed line '{line}' in {path}")
                 failed = True
-        if total is None or not rows or slack is None:
-            print(f"{build}: no unit counts or slack in {path}")
+        missing = [name for name, value in [("unit counts", rows), ("total", total)] if not value]
+        missing += [key for key in ("setup_ws", "hold_ws") if key not in slack]
+        missing += [f"{check} crossings" for check in CHECKS if not crossings.get(check)]
+        if section or lines[-1:] != ["done"]:
+            missing.append("end of report")
+        if missing:
+            print(f"{build}: no {', '.join(missing)} in {path}")
             failed = True
             continue
         units_only = [row for row in rows if "/" not in row[0]]
@@ -138,7 +159,20 @@ def units(paths):
         print_table(["instance", "module", "cells", "flops"],
                     [[f"{cell:,}" if isinstance(cell, int) else cell for cell in row]
                      for row in rows + [["total", "", total[0], total[1]]]])
-        print(f"setup WNS of the units together, slow corner, ideal clock: {slack:.1f} ps")
+        print(f"\nworst path of each crossing, {build} build, slow corner, ideal clock; "
+              f"setup needs {CROSSING_MARGIN:+.0f} ps, hold 0 ps")
+        table = sorted(crossings["setup"], key=lambda row: row[3]) + sorted(crossings["hold"], key=lambda row: row[3])
+        print_table(["check", "from", "to", "slack", "startpoint", "endpoint", "units"],
+                    [row[:3] + [f"{row[3]:.1f}"] + row[4:] for row in table])
+        for check, key in (("setup", "setup_ws"), ("hold", "hold_ws")):
+            print(f"{check} WNS of the units together: {slack[key]:.1f} ps")
+            if slack[key] < 0:
+                print(f"{build}: a unit-by-unit path misses {CLOCK_PS:,} ps ({check})")
+                failed = True
+        short = [row for row in crossings["setup"] if row[3] < CROSSING_MARGIN]
+        if short:
+            print(f"{build}: {len(short)} crossing(s) below {CROSSING_MARGIN:+.0f} ps setup slack")
+            failed = True
     return failed
 
 
