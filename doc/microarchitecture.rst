@@ -633,6 +633,15 @@ delay of 50 ps and every output one of -20 ps. ``rst_ni`` of a block arrives
 at 1,000 ps, which leaves the top time to buffer the synchronized reset to
 every block.
 
+A path that crosses a block boundary must keep at least 300 ps of setup
+slack in the hierarchical synthesis at the slow corner, which leaves room for
+the wire and clock skew of the layout, and no path there may have negative
+setup or hold slack. A crossing is an ordered pair of blocks between which a
+net runs, where the top's own logic and the chip ports count as one block.
+``make synth`` prints the worst setup and hold path of every crossing with
+its start and end point and the units it runs through, each unit named with
+the net on which the path enters it.
+
 The load path from the tag compare to the data-macro enable crosses three
 blocks in one cycle, and the data grant returns to ``adl_pipe`` in the same
 cycle. Its budget is given below, as times after the clock edge, on the

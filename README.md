@@ -136,18 +136,18 @@ cover points in the RTL is hit in at least one build.
 | Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.6% | `make test` |
 | Signature false positives, 1,000 snoops to unread lines after 208 R-line evictions | reported | 1.3% (estimate 1.24%) | `make test` |
 | Lines and branches covered, each build | at least 90% | 98.7% and 98.9% (adl-base), 98.9% and 99.1% (adl-sig) | `make coverage` |
-| Clock, both builds, before placement | 400 MHz | met, see below | `make synth` |
+| Clock, both builds, before placement | 400 MHz | met by the whole design, missed unit by unit by 916.5 ps (adl-base) and 906.5 ps (adl-sig), see below | `make synth` |
 | Clock, both builds, after layout | 400 MHz | not met, no block finished layout | `make pnr` |
 
-Synthesis (`make synth`, before placement, data pins only, run before the
-REQ and DAT out payload registers took a reset). The same run checks that no
-output port is reached from an input port through logic alone (no path
-found in either build).
+Synthesis (`make synth NUM_CORES=2`, before placement, data pins only, ideal
+clock). The flow reads the 2,500 ps period from the SDC and passes it to ABC
+as the delay target. The same run checks that no output port is reached from
+an input port through logic alone (no path found in either build).
 
-| Build | Cells | Flops | Macros | Setup WNS, slow corner | Setup WNS, fast corner |
-| --- | --- | --- | --- | --- | --- |
-| adl-base | 128,215 | 13,820 | 10 | +686.5 ps | +1376.4 ps |
-| adl-sig | 140,141 | 15,868 | 10 | +544.1 ps | +1306.4 ps |
+| Build | Cells | Flops | Macros | Setup WNS, slow corner | Hold WNS, slow corner | Setup WNS, fast corner | Hold WNS, fast corner |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| adl-base | 127,270 | 13,820 | 10 | +577.4 ps | +35.3 ps | +1323.5 ps | +21.1 ps |
+| adl-sig | 140,768 | 15,868 | 10 | +595.0 ps | +35.3 ps | +1328.4 ps | +22.3 ps |
 
 `make synth` also synthesizes the design unit by unit and prints cells and
 flops per unit. Both builds are above the 40,000 cells at which layout runs
@@ -156,9 +156,17 @@ whole, so `make pnr` hardens seven units as blocks (`adl_tag`, `adl_pipe`,
 `adl_snoop` per build, `adl_sig` for adl-sig) and lays out `adl_l1` with them
 as macros. Each block gets port delays from the paths of the unit-by-unit
 synthesis (Microarchitecture, section Layout). No block and no top has
-finished layout. Synthesized unit by unit, the design misses 400 MHz by
-916.5 ps in adl-base and 906.5 ps in adl-sig before placement, because a
-single-cycle path crosses ten unit boundaries.
+finished layout.
+
+The unit-by-unit synthesis is also timed on its own at the slow corner, and
+`make synth` prints the worst setup and hold path of every crossing between
+blocks, with the units each path runs through. The target fails when a
+crossing keeps less than 300 ps of setup slack or any path misses the clock
+(Microarchitecture, section Port budgets). In the same run, the design misses
+400 MHz unit by unit by 916.5 ps in adl-base and 906.5 ps in adl-sig, and 24
+of 36 crossings in adl-base and 25 of 40 in adl-sig keep less than 300 ps of
+setup slack. The worst path crosses nine unit boundaries in one cycle. Hold slack
+is at least +35.3 ps in both builds.
 
 `make formal` proves the snoop response bound, the MSHR fill accounting, tag
 uniqueness, the drain-busy equivalence and the transaction controller's
