@@ -344,7 +344,6 @@ module adl_l1
   // signature
   logic                                                     sig_insert_valid;
   logic            [       LineAddrWidth-1:0]               sig_insert_line;
-  logic            [       LineAddrWidth-1:0]               sig_probe_line;
   logic                                                     sig_hit;
 
   // register events
@@ -753,7 +752,6 @@ module adl_l1
       .comp_ack_ready_o  (comp_ack_ready),
       .victim_set_i      (victim_set),
       .victim_busy_ways_o(victim_busy_ways),
-      .sig_probe_line_o  (sig_probe_line),
       .sig_hit_i         (sig_hit),
       .tx_commit_i       (tx_commit),
       .tx_gang_clear_i   (tx_gang_clear),
@@ -810,14 +808,15 @@ module adl_l1
         .rst_ni        (rst_sync_n),
         .insert_valid_i(sig_insert_valid),
         .insert_line_i (sig_insert_line),
-        .probe_line_i  (sig_probe_line),
+        .probe_valid_i (snp_valid_i),
+        .probe_line_i  (snp_i.addr),
         .probe_hit_o   (sig_hit),
         .clear_i       (tx_gang_clear | tx_abort)
     );
   end else begin : gen_no_sig
     logic unused_sig;
 
-    assign unused_sig = ^{sig_insert_valid, sig_insert_line, sig_probe_line};
+    assign unused_sig = ^{sig_insert_valid, sig_insert_line};
     assign sig_hit = 1'b0;
   end
 

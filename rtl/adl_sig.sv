@@ -11,6 +11,7 @@ module adl_sig
     // verilator lint_on SYNCASYNCNET
     input  logic                     insert_valid_i,
     input  logic [LineAddrWidth-1:0] insert_line_i,
+    input  logic                     probe_valid_i,
     input  logic [LineAddrWidth-1:0] probe_line_i,
     output logic                     probe_hit_o,
     input  logic                     clear_i
@@ -51,7 +52,25 @@ module adl_sig
     end
   end
 
-  assign probe_hit_o = &probe_bits;
+  // The probe is taken with the snoop's accept and answered from flops in S1,
+  // so the hash and the bank read stay inside this unit. An insert of the
+  // same cycle is bypassed and a clear zeroes the answer, which gives the
+  // bits as they are after the edge.
+  logic [Banks-1:0] probe_bits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_bits_q <= '0;
+    end else if (!probe_valid_i || clear_i) begin
+      probe_bits_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < Banks; b++) begin
+        probe_bits_q[b] <= probe_bits[b] || (insert_valid_i && insert_index[b] == probe_index[b]);
+      end
+    end
+  end
+
+  assign probe_hit_o = &probe_bits_q;
 
   // an insert in the clear cycle belongs to the transaction that ends
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -86,9 +105,10 @@ module adl_sig
   else $error("signature bit dropped without a clear");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    insert_valid_i && !clear_i |=> probe_line_i != $past(
-      insert_line_i
-  ) || probe_hit_o)
-  else $error("probe misses a line inserted in the previous cycle");
+    insert_valid_i && !clear_i && probe_valid_i && probe_line_i == insert_line_i |=> probe_hit_o)
+  else $error("probe misses a line inserted in its own cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> !probe_hit_o)
+  else $error("probe hit after a clear");
 
 endmodule

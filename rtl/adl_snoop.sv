@@ -78,8 +78,7 @@ module adl_snoop
     input  logic     [            SetWidth-1:0] victim_set_i,
     output logic     [             NumWays-1:0] victim_busy_ways_o,
 
-    // signature
-    output logic [LineAddrWidth-1:0] sig_probe_line_o,
+    // signature, probed with the accept and answered in s1
     input  logic                     sig_hit_i,
 
     // transaction control
@@ -198,7 +197,6 @@ module adl_snoop
 
   assign snp_tag_line_o   = s1_line_q;
   assign snp_miss_line_o  = s1_line_q;
-  assign sig_probe_line_o = s1_line_q;
 
   // s1: compare, matches and outcome
   logic                           s1_hit;

@@ -36,6 +36,7 @@ module tb_sig;
   logic gate_en;
   logic insert_valid;
   line_t insert_line;
+  logic probe_valid;
   line_t probe_line;
   logic probe_hit;
   logic clear;
@@ -57,6 +58,7 @@ module tb_sig;
       .rst_ni        (rst_n),
       .insert_valid_i(insert_valid),
       .insert_line_i (insert_line),
+      .probe_valid_i (probe_valid),
       .probe_line_i  (probe_line),
       .probe_hit_o   (probe_hit),
       .clear_i       (clear)
@@ -103,24 +105,21 @@ module tb_sig;
     end
   endfunction
 
-  // one cycle: drive, check the probe against the bits before the edge, then apply
+  // one cycle: drive, apply at the edge, then check the registered probe
+  // against the bits after the edge; a stopped clock holds the last answer
+  bit last_hit = 1'b0;
+
   task automatic step(input bit gate, input bit insert, input line_t line, input line_t probe,
-                      input bit do_clear);
-    int count;
+                      input bit do_clear, input bit valid = 1'b1);
+    int  count;
+    bit  expected;
     @(negedge clk);
     gate_en = gate;
     insert_valid = insert;
     insert_line = line;
+    probe_valid = valid;
     probe_line = probe;
     clear = do_clear;
-    #1;
-    count = model_count(probe);
-    if (probe_hit !== (count == Banks)) begin
-      fail($sformatf(
-           "probe of %h: hit %b with %0d of %0d bank bits set", probe, probe_hit, count, Banks));
-    end
-    if (count == Banks) probes_hit++;
-    if (count == Banks - 1) probes_three++;
     cycles++;
     @(posedge clk);
     if (gate) begin
@@ -131,6 +130,16 @@ module tb_sig;
         for (int bank = 0; bank < Banks; bank++) m_bits[bank][model_index(bank, line)] = 1'b1;
       end
     end
+    #1;
+    count = model_count(probe);
+    expected = gate ? (valid && count == Banks) : last_hit;
+    if (probe_hit !== expected) begin
+      fail($sformatf("probe of %h (valid %b, clock %b): hit %b with %0d of %0d bank bits set",
+                     probe, valid, gate, probe_hit, count, Banks));
+    end
+    last_hit = expected;
+    if (gate && valid && count == Banks) probes_hit++;
+    if (gate && valid && count == Banks - 1) probes_three++;
   endtask
 
   function automatic line_t random_line();
@@ -171,6 +180,7 @@ module tb_sig;
     gate_en = 1'b1;
     insert_valid = 1'b0;
     insert_line = '0;
+    probe_valid = 1'b0;
     probe_line = '0;
     clear = 1'b0;
     rst_n = 1'b1;
@@ -182,11 +192,12 @@ module tb_sig;
     // empty after reset
     for (int index = 0; index < 20; index++) step(1'b1, 1'b0, '0, random_line(), 1'b0);
 
-    // every inserted line hits from the next cycle, also when probed in the insert cycle
+    // every inserted line hits, also when probed in the insert cycle
     for (int index = 0; index < 40; index++) begin
       automatic line_t line = random_line();
       lines.push_back(line);
       step(1'b1, 1'b1, line, line, 1'b0);
+      if (!probe_hit) fail($sformatf("line %h probed in its insert cycle misses", line));
       step(1'b1, 1'b0, '0, line, 1'b0);
       if (!probe_hit) fail($sformatf("inserted line %h misses", line));
     end
@@ -223,7 +234,7 @@ module tb_sig;
         lines.delete();
       end else begin
         automatic bit insert = $urandom_range(99) < 30;
-        step($urandom_range(99) < 95, insert, line, probe, 1'b0);
+        step($urandom_range(99) < 95, insert, line, probe, 1'b0, $urandom_range(9) != 0);
         if (insert && gate_en) lines.push_back(line);
       end
     end

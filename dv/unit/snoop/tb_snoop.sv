@@ -80,7 +80,6 @@ module tb_snoop;
   logic                                                  comp_ack_ready;
   logic            [          SetWidth-1:0]              victim_set;
   logic            [           NumWays-1:0]              victim_busy_ways;
-  line_t                                                 sig_probe_line;
   logic                                                  sig_hit;
   logic                                                  tx_commit;
   logic                                                  tx_gang_clear;
@@ -146,7 +145,6 @@ module tb_snoop;
       .comp_ack_ready_o  (comp_ack_ready),
       .victim_set_i      (victim_set),
       .victim_busy_ways_o(victim_busy_ways),
-      .sig_probe_line_o  (sig_probe_line),
       .sig_hit_i         (sig_hit),
       .tx_commit_i       (tx_commit),
       .tx_gang_clear_i   (tx_gang_clear),
@@ -444,7 +442,7 @@ module tb_snoop;
         sb_data[id]     = 1'b0;
         sb_line_src[id] = 1'b0;
         sb_state[id]    = MesiI;
-        if (snp_tag_line != line || snp_miss_line != line || sig_probe_line != line) begin
+        if (snp_tag_line != line || snp_miss_line != line) begin
           fail("s1 line outputs do not carry the snoop line");
         end
         way = find_way(line, state);
