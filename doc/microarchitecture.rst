@@ -514,7 +514,11 @@ clear.
 In adl-sig an R-only victim is inserted into the four 512-bit banks of the
 signature, one H3 hash per bank, and a dirty one is written back with
 WR_CLEAN. An insert sets one bit in each bank, and a probe hits when all four
-of its bits are set. Each snoop probes the signature in S1. The signature runs
+of its bits are set. Each snoop probes the signature with its accept, and the
+answer reaches S1 from a flop, so the hash and the bank read never cross into
+the snoop unit. An insert in the accept cycle is bypassed into that answer,
+which is then the same as a probe in S1 of the bits after the edge. The
+signature runs
 on the gated clock and clears at the end of the second commit cycle and at
 the abort edge. An insert in the cycle in which the signature clears is
 dropped, because it belongs to the transaction that is ending. The hash

@@ -501,10 +501,15 @@ Signature (adl-sig)
      - miss to sig
      - an R line without W is evicted; its line address is inserted at the
        end of the cycle. An insert in a clearing cycle is dropped.
-   * - ``sig_probe_line``, ``sig_hit``
-     - snoop to sig and back
-     - S1 probe with the snoop's line address; the hit reflects the inserts
-       before this edge. Tied low in adl-base.
+   * - ``snp_valid_i``, ``snp_i.addr``
+     - SNP port to sig
+     - probe taken in the cycle the snoop is accepted (S0); the hash and the
+       bank read stay inside the signature
+   * - ``sig_hit``
+     - sig to snoop
+     - S1 answer from a flop, equal to a probe of the bits after the S0
+       edge (an insert of the S0 cycle is bypassed, a clear gives a miss).
+       Tied low in adl-base.
    * - ``clk_rw``
      - clock gate to tag, sig
      - gated clock of the R and W flops and of the signature
