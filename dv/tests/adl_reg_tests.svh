@@ -381,13 +381,15 @@ task automatic clear_under_stream(bit stores, line_t lines[$]);
   clear_counters(clear_at);
   u_core.control(CtrlFence);
   wait_idle();
-  if (count_accepted(stores, clear_at - 1, clear_at) == 0) begin
-    fail($sformatf("setup: no %s accepted in the cycle of the counter clear", either(stores, "store", "load")));
+  // an access is counted at the edge after its acceptance, so the clear meets the one before it
+  if (count_accepted(stores, clear_at - 2, clear_at - 1) == 0) begin
+    fail($sformatf("setup: no %s accepted in the cycle before the counter clear", either(stores, "store", "load")));
   end
   read_register(stores ? RegStores : RegLoads, value);
-  if (64'(value) != count_accepted(stores, clear_at, cycle)) begin
-    fail($sformatf("%s reads %0d after a clear in the cycle of an accepted %s, expected the %0d accepted after it",
-                   either(stores, "STORES", "LOADS"), value, either(stores, "store", "load"), count_accepted(stores, clear_at, cycle)));
+  if (64'(value) != count_accepted(stores, clear_at - 1, cycle)) begin
+    fail($sformatf("%s reads %0d after a clear one cycle after an accepted %s, expected the %0d accepted from the clear on",
+                   either(stores, "STORES", "LOADS"), value, either(stores, "store", "load"),
+                   count_accepted(stores, clear_at - 1, cycle)));
   end
 endtask
 
