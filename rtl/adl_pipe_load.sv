@@ -145,8 +145,9 @@ module adl_pipe_load
   assign c0_valid = hold_valid_q | in_accept;
   assign c0_req = hold_valid_q ? hold_req_q : ld_req_i;
   assign c0_tx = (hold_valid_q ? hold_tx_q : tx_active_i) & ~tx_abort_i;
-  // copy 0 is read only when c1 frees, so the compare in the next cycle is this load's
-  assign ld_tag_req_o = c0_valid & c1_free;
+  // Copy 0 is read whenever a load is in c0, because c1_free depends on the data grant
+  // of this cycle. A load held by c1 reads its set again in the next cycle.
+  assign ld_tag_req_o = c0_valid;
   assign ld_tag_set_o = c0_req.addr[DwSelWidth+:SetWidth];
   assign c0_advance = c0_valid & ld_tag_gnt_i & c1_free;
 
@@ -209,7 +210,18 @@ module adl_pipe_load
   // from flops, because adl_data uses it in the same cycle as the request
   assign ld_data_urgent_o = c1_valid_q && c1_lost_q == LostLimit;
 
-  assign ld_tag_line_o = dw_line(c1_addr);
+  // the compare takes the line of the last read, which is c1's only in its first cycle
+  logic [LineAddrWidth-1:0] tag_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_line_q <= '0;
+    end else if (ld_tag_req_o) begin
+      tag_line_q <= dw_line(c0_req.addr);
+    end
+  end
+
+  assign ld_tag_line_o = tag_line_q;
 
   assign ld_touch_valid_o = c1_to_c2 & c1_hit;
   assign ld_touch_set_o = c1_set;
@@ -401,8 +413,13 @@ module adl_pipe_load
   else $error("load in its first c1 cycle without a tag read of its set");
 
   a_tag_read_advances :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_tag_req_o && ld_tag_gnt_i |-> c0_advance)
-  else $error("granted tag read without the load entering c1");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ld_tag_req_o && ld_tag_gnt_i && c1_free |-> c0_advance)
+  else $error("granted tag read without the load entering a free c1");
+
+  a_tag_read_ungated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) c0_valid |-> ld_tag_req_o)
+  else $error("load in c0 without a tag read");
 
   a_hit_way_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) c1_valid_q && c1_first_q |-> $onehot0(

@@ -444,11 +444,11 @@ module tb_pipe;
   always @(posedge clk) begin
     if (rst_n) begin
       if (ld_data_req && (mesi_q[line_set(
-              ld_tag_line
+              ld_c1_line
           )][ld_data_way] == MesiI || tag_q[line_set(
-              ld_tag_line
+              ld_c1_line
           )][ld_data_way] != line_tag(
-              ld_tag_line
+              ld_c1_line
           ))) begin
         fail("load read of a way that does not hold its line");
       end
