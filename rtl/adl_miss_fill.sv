@@ -217,6 +217,20 @@ module adl_miss_fill
 
   assign choose_busy = (victim_set_o == choose_set) ? victim_busy_ways_i : '0;
 
+  // the busy ways answer the set of the previous cycle, so nothing acts on them until it holds
+  logic [SetWidth-1:0] busy_set_q;
+  logic                busy_fresh;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_set_q <= '0;
+    end else begin
+      busy_set_q <= victim_set_o;
+    end
+  end
+
+  assign busy_fresh = busy_set_q == victim_set_o;
+
   // a way whose line has an unacknowledged clean copy is not a victim, because a second
   // write-back entry of the line and a clean acknowledge to a new line must not happen
   function automatic logic [NumWays-1:0] copy_ways(input logic [SetWidth-1:0] set);
@@ -246,7 +260,7 @@ module adl_miss_fill
       .capacity_o (choose_capacity)
   );
 
-  assign choose_do   = choose_any && choose_found && !victim_hold_i;
+  assign choose_do   = choose_any && choose_found && !victim_hold_i && busy_fresh;
   assign rsv_valid_o = choose_do;
   assign rsv_id_o    = fb_mshr_q[choose_fb];
   assign rsv_way_o   = choose_way;
@@ -317,11 +331,11 @@ module adl_miss_fill
                       (victim_state.r && !Cfg.SigEnable));
     evict_dirty = !victim_upgrade && (victim_state.mesi == MesiM);
     evict_need_tag = evict_dirty || (!victim_upgrade && evict_valid && victim_state.r);
-    evict_go       = evict_active && !evict_rechoose && !victim_busy &&
+    evict_go       = evict_active && !evict_rechoose && !victim_busy && busy_fresh &&
                      (!evict_need_tag || fb_tag_read_q[victim_fb]) &&
                      (!evict_dirty || wb_free_avail_i);
     copy_active = victim_ready && (phase_q == VictimCopy);
-    write_active = victim_ready && (phase_q == VictimWrite) && !victim_busy;
+    write_active = victim_ready && (phase_q == VictimWrite) && !victim_busy && busy_fresh;
   end
 
   assign data_row  = evict_go ? '0 : row_q;
@@ -368,7 +382,8 @@ module adl_miss_fill
       capture_q <= fill_data_req_o && !fill_data_we_o && fill_data_gnt_i;
       capture_idx_q <= !victim_port ? copy_rd_idx_i : evict_go ? wb_alloc_idx_i : wb_idx_q;
       capture_row_q <= victim_port ? data_row : copy_rd_row_i;
-      capacity_q <= choose_any && !choose_found && choose_capacity && !victim_hold_i && !tx_abort_i;
+      capacity_q <= choose_any && !choose_found && choose_capacity && !victim_hold_i && !tx_abort_i &&
+                    busy_fresh;
       if (evict_go) begin
         phase_q <= evict_dirty ? VictimCopy : VictimWrite;
         row_q   <= fill_data_gnt_i ? RowSelWidth'(1) : '0;

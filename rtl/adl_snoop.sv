@@ -425,14 +425,32 @@ module adl_snoop
     end
   end
 
+  // The busy ways leave from a flop and answer the set given one cycle earlier. They
+  // hold the lines still to be read and the line that s1 decides to read in that cycle.
+  logic [NumWays-1:0] busy_ways_d;
+  logic [NumWays-1:0] busy_ways_q;
+
   always_comb begin
-    victim_busy_ways_o = '0;
+    busy_ways_d = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
       if (line_rd_q[e] && rd_set_q[e] == victim_set_i) begin
-        victim_busy_ways_o[rd_way_q[e]] = 1'b1;
+        busy_ways_d[rd_way_q[e]] = 1'b1;
       end
     end
+    if (s1_valid_q && s1_line_data && s1_set == victim_set_i) begin
+      busy_ways_d[s1_way] = 1'b1;
+    end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_ways_q <= '0;
+    end else begin
+      busy_ways_q <= busy_ways_d;
+    end
+  end
+
+  assign victim_busy_ways_o = busy_ways_q;
 
   // write-back entry reads, held until the entry has all its rows
   entry_mask_t wb_pick;

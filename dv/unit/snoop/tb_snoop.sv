@@ -274,6 +274,9 @@ module tb_snoop;
   int cov_m_shared, cov_m_inval, cov_e_shared, cov_e_inval, cov_s_shared, cov_s_inval;
   int cov_wb_src, cov_absent, cov_d2_match, cov_w_hit, cov_conflict, cov_commit_mask;
   int cov_back_to_back, cov_starve_hold, cov_busy_block, cov_dat_stall, cov_rsp_late;
+
+  // the busy ways of a cycle answer the victim set of the cycle before
+  logic [SetWidth-1:0] busy_set_q = '0;
   int cov_sig_shared;
   int cov_d1_tx, cov_d2_tx, cov_d1_m_data, cov_gang_mask, cov_load_match;
   bit starved_prev, link_prev;
@@ -370,6 +373,7 @@ module tb_snoop;
       cycle <= cycle + 1;
       check_cycle();
       drive_cycle();
+      busy_set_q <= victim_set;
     end
   end
 
@@ -665,7 +669,7 @@ module tb_snoop;
     for (int id = 0; id < NumIds; id++) begin
       if (sb_busy[id] && sb_data[id] && sb_line_src[id] && sb_accept[id] == cycle - 2 && line_set(
               sb_line[id]
-          ) == victim_set && !victim_busy_ways[sb_way[id]]) begin
+          ) == busy_set_q && !victim_busy_ways[sb_way[id]]) begin
         fail($sformatf("snoop %0d way not busy in s2", id));
       end
     end
@@ -709,7 +713,7 @@ module tb_snoop;
 
     // victim: copy a dirty line into the write-back buffer, then invalidate
     set = victim_set;
-    if (chance(victim_rate)) begin
+    if (chance(victim_rate) && set == busy_set_q) begin
       int w = $urandom % NumWays;
       if (line_state[set][w].mesi != MesiI && !victim_busy_ways[w] &&
           !(d2_intent && d2_set == set && d2_way == WayWidth'(w))) begin
@@ -738,7 +742,7 @@ module tb_snoop;
     end
 
     // fill into an invalid way that no snoop still reads, never beside a snoop lookup
-    if (chance(fill_rate) && !snp_tag_req) begin
+    if (chance(fill_rate) && !snp_tag_req && set == busy_set_q) begin
       int w = $urandom % NumWays;
       if (line_state[set][w].mesi == MesiI && cooldown[set][w] == 0) begin
         if (victim_busy_ways[w]) cov_busy_block++;
@@ -860,7 +864,8 @@ module tb_snoop;
       for (int id = 0; id < NumIds; id++) begin
         if (sb_busy[id] && sb_decided[id] && sb_line_src[id] && !sb_dat_seen[id]) reader = id;
       end
-      if (chance(30)) victim_set <= SetWidth'($urandom);
+      if (chance(40)) victim_set <= victim_set;
+      else if (chance(30)) victim_set <= SetWidth'($urandom);
       else if (reader >= 0 && chance(50)) victim_set <= line_set(sb_line[reader]);
       else if (snp_valid) victim_set <= line_set(snp.addr);
       else victim_set <= line_set(snp_tag_line);
