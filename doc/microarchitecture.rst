@@ -99,7 +99,11 @@ on the load goes first, so a steady store stream cannot hold a load in C1 (see
 `Replay bound`_).
 
 Tag copy 0 serves a fill tag write first and loads second. A load refused copy
-0 stays in C0 for that cycle. Tag copy 1 serves the snoop lookup first, then
+0 stays in C0 for that cycle. The load in C0 reads copy 0 in every cycle,
+whether or not C1 frees, because whether C1 frees depends on the data grant of
+the same cycle. A load held in C0 by C1 therefore reads its set again in the
+next cycle. These reads add to ``TAG_ENABLES``, which ``tx_power_mix`` reports
+beside the data-macro figure and not in it. Tag copy 1 serves the snoop lookup first, then
 the fill tag write, then the fill tag read, then the drain lookup. A fill tag
 write needs both copies in the same cycle, so it waits for a cycle without a
 snoop lookup, and the snoop pipeline never stalls for it. When a fill or a
@@ -126,7 +130,8 @@ Load pipeline
    * - Stage
      - Work
    * - C0
-     - The load is accepted. Its set addresses tag copy 0.
+     - The load is accepted. Its set addresses tag copy 0 in every cycle the
+       load spends in C0.
    * - C1
      - The tags are compared with the MESI flops. A way that the snoop in S2
        or a victim invalidation is invalidating in this cycle counts as
@@ -430,6 +435,13 @@ victim is:
 2. otherwise the pseudo-LRU way among ways with R and W clear,
 3. otherwise, in adl-sig, a way with R set and W clear.
 
+``adl_snoop`` sends the busy ways (``victim_busy_ways``) from a flop, for the
+set that ``adl_miss`` gave in the previous cycle (``victim_set``). They hold
+the lines still to be read and the line that S1 decides to read in that
+cycle. ``adl_miss`` chooses, evicts, writes rows and raises a capacity request
+only in a cycle whose set is the set of the previous cycle, so a change of set
+costs one cycle.
+
 If only ways remain that a capacity abort would free, ``adl_miss`` raises
 ``capacity_abort_req``, ``adl_txc`` aborts with ``CauseCapacity`` and the
 choice is made again after the abort edge, when the W lines are invalid. If
@@ -522,12 +534,15 @@ Power
 =====
 
 A load hit enables one tag macro and one data macro at most, and a snoop miss
-enables no data macro. The R and W flops, their clear logic and the signature
+enables no data macro. A load held in C0 by a load in C1 enables tag copy 0
+once more in each cycle it waits. The R and W flops, their clear logic and the signature
 run on a clock from ``adl_clock_gate``. Its enable is high in ACTIVE, COMMIT and
 ABORTED, and in the first IDLE cycle after each, which applies the final
 clear. Commit and
 abort do not access a macro. ``adl_regs`` counts data-macro enables, tag-macro
-enables and enabled cycles of the gated clock.
+enables and enabled cycles of the gated clock. The enables, accepted loads and
+stores and the MSHR occupancy come from other units in the cycle they happen,
+so ``adl_regs`` registers them at its input and counts them one cycle late.
 
 Errors and reset
 ================
@@ -659,7 +674,65 @@ driving and the receiving side of each crossing.
      - 2,393 ps
      - 2,474 ps
 
-The path goes on from the grant to the tag-macro enable and into the
-enable counters of ``adl_regs``. Synthesized unit by unit it misses the
-clock, so every crossing on it is cut at its arrival and no block on it has
-margin.
+The grant no longer reaches the tag-macro enable, because the load in C0
+reads copy 0 whatever C1 does, and the enable counters of ``adl_regs`` count
+registered pulses. The budget above was derived before these two cuts.
+
+Crossings
+---------
+
+A one-cycle path crosses at most one block boundary, with the load's hit way
+as the only exception (``adl_tag`` to ``adl_data`` and ``adl_pipe``). A signal
+that a block uses in the cycle in which another block produces it is driven
+from flops or a few gates on flops. The crossings that follow this rule by a
+register are listed below.
+
+.. list-table:: Registered crossings
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Register
+   * - ``ld_tag_req``
+     - Issued for every load in C0, so it no longer follows the data grant.
+       The line compared in C1 (``ld_tag_line``) is the registered line of
+       the last read.
+   * - Counted events
+     - ``adl_regs`` registers enables, accepted loads and stores and
+       ``mshr_busy`` at its input.
+   * - ``victim_busy_ways``
+     - A flop in ``adl_snoop``, one cycle after ``victim_set``.
+
+The following paths still cross two boundaries in one cycle. They are
+known limits of the present RTL.
+
+.. list-table:: Paths across two boundaries
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Path
+     - Reason
+   * - Snoop data read and fill row access to ``adl_data``, then the load
+       and drain grants back to ``adl_pipe``
+     - The reservation vector of ways registered one cycle ahead is not
+       built, so the grants are still returned by ``adl_data``.
+   * - Drain write grant to ``adl_tag`` (``dr_write_valid``) and to
+       ``adl_snoop`` (``dr_d2_valid``)
+     - The grant follows the load's hit way, and the state write is not
+       yet registered.
+   * - Victim invalidation (``victim_inval_valid``) to ``adl_pipe`` and
+       ``adl_tag``, and victim choice to the MSHRs
+     - The eviction follows the line state read from ``adl_tag`` in the
+       same cycle.
+   * - Load touch (``ld_touch_valid``) to ``adl_tag``
+     - It follows the data grant of the hit way.
+   * - Load and drain misses to ``adl_miss`` (``ld_miss_valid``,
+       ``dr_miss_valid``, ``dr_clean_valid``) and their ready signals
+     - They follow the tag compare of the same cycle.
+   * - Copy 1 and copy 0 grants (``dr_tag_gnt``, ``fill_tag_rd_gnt``,
+       ``fill_tag_wr_gnt``, ``ld_tag_gnt``)
+     - They follow the snoop lookup, which is ``snp_valid_i`` through
+       ``adl_snoop``.
+   * - ``conflict_pending`` through ``adl_txc`` to ``tx_commit`` and
+       ``victim_hold``
+     - It follows the S1 tag compare.

@@ -48,15 +48,18 @@ Load pipe and tag copy 0
      - meaning
    * - ``ld_tag_req``, ``ld_tag_set``
      - pipe to tag
-     - C0 read of tag copy 0, raised only when the load enters C1 if it is
-       granted
+     - C0 read of tag copy 0, raised in every cycle a load is in C0. The
+       load enters C1 when the read is granted and C1 frees in the same
+       cycle, otherwise it reads again in the next cycle.
    * - ``ld_tag_gnt``
      - tag to pipe
      - copy 0 is free this cycle. It is low only in a cycle in which a fill
        writes the tag copies. A load that is not granted stays in C0.
    * - ``ld_tag_line``
      - pipe to tag
-     - line address of the load in C1
+     - line address of the load whose read was granted in the previous
+       cycle, from a flop. It is the line of the load in C1 in its first C1
+       cycle.
    * - ``ld_tag_hit_way``
      - tag to pipe
      - one-hot compare of ``ld_tag_line`` against the copy 0 row read in the
@@ -215,7 +218,8 @@ it. Read data reflects the row before any write granted in the same cycle.
      - snoop data read, never refused
    * - ``data_enables``
      - data to regs
-     - per-way macro enable of this cycle
+     - per-way macro enable of this cycle, registered in adl_regs before it
+       is counted
 
 Pipe and miss unit
 ------------------
@@ -310,16 +314,19 @@ Every event below is counted in the cycle in which it is high.
      - meaning
    * - ``mshr_busy``
      - miss to regs
-     - number of allocated MSHRs, from the MSHR valid flops
+     - number of allocated MSHRs, from the MSHR valid flops, registered in
+       adl_regs before it is counted
    * - ``fill_error_event``, ``store_drop_event``
      - miss to regs
      - an errored fill frees its MSHR; a store bound to it is dropped
    * - ``ld_accept``, ``st_accept``
      - pipe to regs
-     - a load or a store is accepted at the core port
+     - a load or a store is accepted at the core port, registered in
+       adl_regs before it is counted
    * - ``tag_enables``
      - tag to regs
-     - enables of tag copies 0 and 1 in this cycle
+     - enables of tag copies 0 and 1 in this cycle, registered in adl_regs
+       before they are counted
    * - ``tx_active``, ``tx_depth``
      - txc to regs
      - ``STATUS`` fields
@@ -393,8 +400,12 @@ Snoop unit and miss unit
    * - ``victim_set``, ``victim_busy_ways``
      - miss to snoop and back
      - ways of the set whose line a pending snoop will still read from the
-       data array. They are never chosen as victims, and a fill does not
-       write their rows while they are busy.
+       data array. ``victim_busy_ways`` is a flop that answers the
+       ``victim_set`` of the previous cycle and includes the line that S1
+       decides to read in that cycle. The ways are never chosen as victims,
+       and a fill does not write their rows while they are busy. adl_miss
+       acts on them only while ``victim_set`` is unchanged from the previous
+       cycle.
 
 Transaction control
 -------------------

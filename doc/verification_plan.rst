@@ -250,8 +250,8 @@ Plain path
      -
      - exists
    * - ``regs_counters``
-     - ``CYCLES``, ``LOADS`` and ``STORES`` count exactly, a clear in the
-       cycle of an accepted load or store wins, and ``DATA_ENABLES`` and
+     - ``CYCLES``, ``LOADS`` and ``STORES`` count exactly, a clear one
+       cycle after an accepted load or store wins, and ``DATA_ENABLES`` and
        ``TAG_ENABLES`` follow the enable rules of `Microarchitecture
        <microarchitecture.rst>`__ for load hits with and without the row
        buffer, full and partial drains, a load miss and a store miss.
