@@ -438,9 +438,11 @@ victim is:
 ``adl_snoop`` sends the busy ways (``victim_busy_ways``) from a flop, for the
 set that ``adl_miss`` gave in the previous cycle (``victim_set``). They hold
 the lines still to be read and the line that S1 decides to read in that
-cycle. ``adl_miss`` chooses, evicts, writes rows and raises a capacity request
-only in a cycle whose set is the set of the previous cycle, so a change of set
-costs one cycle.
+cycle. A second flop (``victim_busy_any``) is high while any line read is
+pending or decided in S1. While it is high, ``adl_miss`` chooses, evicts,
+writes rows and raises a capacity request only in a cycle whose set is the set
+of the previous cycle, so a change of set costs one cycle while a snoop reads
+a line.
 
 If only ways remain that a capacity abort would free, ``adl_miss`` raises
 ``capacity_abort_req``, ``adl_txc`` aborts with ``CauseCapacity`` and the
@@ -700,8 +702,9 @@ register are listed below.
    * - Counted events
      - ``adl_regs`` registers enables, accepted loads and stores and
        ``mshr_busy`` at its input.
-   * - ``victim_busy_ways``
-     - A flop in ``adl_snoop``, one cycle after ``victim_set``.
+   * - ``victim_busy_ways``, ``victim_busy_any``
+     - Flops in ``adl_snoop``. The ways answer the ``victim_set`` of the
+       previous cycle, and the flag says whether any line read is pending.
 
 The following paths still cross two boundaries in one cycle. They are
 known limits of the present RTL.
@@ -736,3 +739,11 @@ known limits of the present RTL.
    * - ``conflict_pending`` through ``adl_txc`` to ``tx_commit`` and
        ``victim_hold``
      - It follows the S1 tag compare.
+   * - Drain read grant to the copy 1 read of D0 (``dr_tag_req``)
+     - D0 reads copy 1 only when D1 frees, and D1 frees on the data grant.
+   * - Load and drain misses through the MSHR marks to the R bit of a fill
+       tag write (``fill_tag_wr_r``)
+     - The mark of a joining load is taken in the cycle of the tag write.
+   * - Clean-copy request to the write-back buffer (``dr_clean_valid``)
+     - It follows the drain compare and the victim invalidation of the
+       same cycle.

@@ -397,15 +397,16 @@ Snoop unit and miss unit
      - miss to snoop
      - COMP_ACK for an MSHR. adl_snoop owns RSP out, and SNP_RSP goes ahead
        of COMP_ACK.
-   * - ``victim_set``, ``victim_busy_ways``
+   * - ``victim_set``, ``victim_busy_ways``, ``victim_busy_any``
      - miss to snoop and back
      - ways of the set whose line a pending snoop will still read from the
        data array. ``victim_busy_ways`` is a flop that answers the
        ``victim_set`` of the previous cycle and includes the line that S1
-       decides to read in that cycle. The ways are never chosen as victims,
-       and a fill does not write their rows while they are busy. adl_miss
-       acts on them only while ``victim_set`` is unchanged from the previous
-       cycle.
+       decides to read in that cycle. ``victim_busy_any`` is a flop that is
+       high while any such read is pending in any set. The ways are never
+       chosen as victims, and a fill does not write their rows while they
+       are busy. While ``victim_busy_any`` is high, adl_miss acts on them
+       only if ``victim_set`` is unchanged from the previous cycle.
 
 Transaction control
 -------------------

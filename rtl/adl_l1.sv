@@ -312,6 +312,7 @@ module adl_l1
   logic                                                     comp_ack_ready;
   logic            [            SetWidth-1:0]               victim_set;
   logic            [             NumWays-1:0]               victim_busy_ways;
+  logic                                                     victim_busy_any;
 
   // transaction control
   logic                                                     tx_active;
@@ -657,6 +658,7 @@ module adl_l1
       .comp_ack_ready_i    (comp_ack_ready),
       .victim_set_o        (victim_set),
       .victim_busy_ways_i  (victim_busy_ways),
+      .victim_busy_any_i   (victim_busy_any),
       .tx_active_i         (tx_active),
       .tx_abort_i          (tx_abort),
       .victim_hold_i       (victim_hold),
@@ -728,6 +730,7 @@ module adl_l1
       .comp_ack_ready_o  (comp_ack_ready),
       .victim_set_i      (victim_set),
       .victim_busy_ways_o(victim_busy_ways),
+      .victim_busy_any_o (victim_busy_any),
       .sig_probe_line_o  (sig_probe_line),
       .sig_hit_i         (sig_hit),
       .tx_commit_i       (tx_commit),

@@ -112,6 +112,7 @@ module adl_miss
     input  logic                                comp_ack_ready_i,
     output logic     [            SetWidth-1:0] victim_set_o,
     input  logic     [             NumWays-1:0] victim_busy_ways_i,
+    input  logic                                victim_busy_any_i,
 
     // transaction control and signature
     input  logic                     tx_active_i,
@@ -424,6 +425,7 @@ module adl_miss
       .copy_rd_gnt_o       (copy_rd_gnt),
       .victim_set_o        (victim_set_o),
       .victim_busy_ways_i  (victim_busy_ways_i),
+      .victim_busy_any_i   (victim_busy_any_i),
       .comp_ack_valid_o    (comp_ack_valid_o),
       .comp_ack_id_o       (comp_ack_id_o),
       .comp_ack_ready_i    (comp_ack_ready_i),

@@ -107,6 +107,7 @@ module adl_miss_fill
     // snoop unit
     output logic [SetWidth-1:0] victim_set_o,
     input  logic [ NumWays-1:0] victim_busy_ways_i,
+    input  logic                victim_busy_any_i,
     output logic                comp_ack_valid_o,
     output logic [ MshrIdW-1:0] comp_ack_id_o,
     input  logic                comp_ack_ready_i,
@@ -217,7 +218,8 @@ module adl_miss_fill
 
   assign choose_busy = (victim_set_o == choose_set) ? victim_busy_ways_i : '0;
 
-  // the busy ways answer the set of the previous cycle, so nothing acts on them until it holds
+  // the busy ways answer the set of the previous cycle, so while a snoop reads a line
+  // nothing acts on them until that set holds
   logic [SetWidth-1:0] busy_set_q;
   logic                busy_fresh;
 
@@ -229,7 +231,7 @@ module adl_miss_fill
     end
   end
 
-  assign busy_fresh = busy_set_q == victim_set_o;
+  assign busy_fresh = busy_set_q == victim_set_o || !victim_busy_any_i;
 
   // a way whose line has an unacknowledged clean copy is not a victim, because a second
   // write-back entry of the line and a clean acknowledge to a new line must not happen

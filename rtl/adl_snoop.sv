@@ -76,6 +76,7 @@ module adl_snoop
     output logic                                comp_ack_ready_o,
     input  logic     [            SetWidth-1:0] victim_set_i,
     output logic     [             NumWays-1:0] victim_busy_ways_o,
+    output logic                                victim_busy_any_o,
 
     // signature
     output logic [LineAddrWidth-1:0] sig_probe_line_o,
@@ -429,6 +430,7 @@ module adl_snoop
   // hold the lines still to be read and the line that s1 decides to read in that cycle.
   logic [NumWays-1:0] busy_ways_d;
   logic [NumWays-1:0] busy_ways_q;
+  logic               busy_any_q;
 
   always_comb begin
     busy_ways_d = '0;
@@ -445,12 +447,16 @@ module adl_snoop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_ways_q <= '0;
+      busy_any_q  <= 1'b0;
     end else begin
       busy_ways_q <= busy_ways_d;
+      busy_any_q  <= |line_rd_q || (s1_valid_q && s1_line_data);
     end
   end
 
+  // with no line read pending in any set, the answer holds for every set
   assign victim_busy_ways_o = busy_ways_q;
+  assign victim_busy_any_o  = busy_any_q;
 
   // write-back entry reads, held until the entry has all its rows
   entry_mask_t wb_pick;

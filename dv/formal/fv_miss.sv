@@ -68,6 +68,7 @@ module fv_miss
     input adl_fab_dat_t                     snp_dat_i,
     input logic                             comp_ack_ready_i,
     input logic         [      NumWays-1:0] victim_busy_ways_i,
+    input logic                             victim_busy_any_i,
 
     input logic tx_active_i,
     input logic tx_abort_i,
@@ -215,6 +216,7 @@ module fv_miss
       .comp_ack_ready_i    (comp_ack_ready_i),
       .victim_set_o        (victim_set),
       .victim_busy_ways_i  (victim_busy_ways_i),
+      .victim_busy_any_i   (victim_busy_any_i),
       .tx_active_i         (tx_active_i),
       .tx_abort_i          (tx_abort_i),
       .victim_hold_i       (victim_hold_i),
@@ -516,7 +518,7 @@ module fv_miss
                                 comp_ack_ready_i && fill_rsp_ready_i)
     );
     fv_assume u_no_holds (
-        .cond_i(!victim_hold_i && victim_busy_ways_i == '0 &&
+        .cond_i(!victim_hold_i && victim_busy_ways_i == '0 && !victim_busy_any_i &&
                                   snp_wb_hold_i == '0 && sb_mshr_wait_i == '0 &&
                                   !snp_dat_valid_i)
     );

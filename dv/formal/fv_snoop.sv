@@ -77,6 +77,7 @@ module fv_snoop
   adl_fab_dat_t                            snp_dat;
   logic                                    comp_ack_ready;
   logic         [             NumWays-1:0] victim_busy_ways;
+  logic                                  victim_busy_any;
   logic         [       LineAddrWidth-1:0] sig_probe_line;
   logic                                    conflict_valid;
   adl_cause_e                              conflict_cause;
@@ -139,6 +140,7 @@ module fv_snoop
       .comp_ack_ready_o  (comp_ack_ready),
       .victim_set_i      (victim_set_i),
       .victim_busy_ways_o(victim_busy_ways),
+      .victim_busy_any_o (victim_busy_any),
       .sig_probe_line_o  (sig_probe_line),
       .sig_hit_i         (sig_hit_i),
       .tx_commit_i       (tx_commit_i),

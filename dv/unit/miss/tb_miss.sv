@@ -127,6 +127,7 @@ module tb_miss_bench
   logic                                                   comp_ack_ready;
   logic            [          SetWidth-1:0]               victim_set;
   logic            [           NumWays-1:0]               busy_drv;
+  logic                                                   busy_any_drv;
   logic                                                   dr_d1_valid;
   line_t                                                  dr_d1_line;
   logic                                                   dr_d1_tx;
@@ -239,6 +240,7 @@ module tb_miss_bench
       .comp_ack_ready_i    (comp_ack_ready),
       .victim_set_o        (victim_set),
       .victim_busy_ways_i  (busy_drv),
+      .victim_busy_any_i   (busy_any_drv),
       .tx_active_i         (tx_active),
       .tx_abort_i          (tx_abort),
       .victim_hold_i       (victim_hold),
@@ -1394,11 +1396,17 @@ module tb_miss_bench
     data_free <= chance(data_gnt_pct);
     comp_ack_ready <= chance(comp_ack_pct);
     fill_rsp_ready <= chance(fill_rsp_pct);
-    busy_drv <= busy_force | (chance(
-        busy_pct
-    ) ? (NumWays'(1) << $urandom_range(
-        NumWays - 1, 0
-    )) : '0);
+    begin
+      logic [NumWays-1:0] busy_next;
+      busy_next = busy_force | (chance(
+          busy_pct
+      ) ? (NumWays'(1) << $urandom_range(
+          NumWays - 1, 0
+      )) : '0);
+      busy_drv <= busy_next;
+      // the flag may be high with no busy way here, never low with one
+      busy_any_drv <= busy_next != '0 || chance(busy_pct);
+    end
     victim_hold <= hold_force || chance(hold_pct);
   endfunction
 
@@ -1449,6 +1457,7 @@ module tb_miss_bench
       comp_ack_ready <= 1'b0;
       fill_rsp_ready <= 1'b0;
       busy_drv       <= '0;
+      busy_any_drv   <= 1'b0;
       victim_hold    <= 1'b0;
       sb_mshr_wait   <= '0;
       tx_active      <= 1'b0;

@@ -78,6 +78,7 @@ module tb_snoop;
   logic                                                  comp_ack_ready;
   logic            [          SetWidth-1:0]              victim_set;
   logic            [           NumWays-1:0]              victim_busy_ways;
+  logic                                                  victim_busy_any;
   line_t                                                 sig_probe_line;
   logic                                                  sig_hit;
   logic                                                  tx_commit;
@@ -143,6 +144,7 @@ module tb_snoop;
       .comp_ack_ready_o  (comp_ack_ready),
       .victim_set_i      (victim_set),
       .victim_busy_ways_o(victim_busy_ways),
+      .victim_busy_any_o (victim_busy_any),
       .sig_probe_line_o  (sig_probe_line),
       .sig_hit_i         (sig_hit),
       .tx_commit_i       (tx_commit),
@@ -673,6 +675,14 @@ module tb_snoop;
         fail($sformatf("snoop %0d way not busy in s2", id));
       end
     end
+    // no busy way in any set while the any flag is low
+    if (!victim_busy_any) begin
+      for (int id = 0; id < NumIds; id++) begin
+        if (sb_busy[id] && sb_data[id] && sb_line_src[id] && sb_accept[id] == cycle - 2) begin
+          fail($sformatf("snoop %0d reads its line in s2 with the busy flag low", id));
+        end
+      end
+    end
     if (snp_data_req) begin
       bit owner = 1'b0;
       for (int id = 0; id < NumIds; id++) begin
@@ -713,7 +723,7 @@ module tb_snoop;
 
     // victim: copy a dirty line into the write-back buffer, then invalidate
     set = victim_set;
-    if (chance(victim_rate) && set == busy_set_q) begin
+    if (chance(victim_rate) && (set == busy_set_q || !victim_busy_any)) begin
       int w = $urandom % NumWays;
       if (line_state[set][w].mesi != MesiI && !victim_busy_ways[w] &&
           !(d2_intent && d2_set == set && d2_way == WayWidth'(w))) begin
@@ -742,7 +752,7 @@ module tb_snoop;
     end
 
     // fill into an invalid way that no snoop still reads, never beside a snoop lookup
-    if (chance(fill_rate) && !snp_tag_req && set == busy_set_q) begin
+    if (chance(fill_rate) && !snp_tag_req && (set == busy_set_q || !victim_busy_any)) begin
       int w = $urandom % NumWays;
       if (line_state[set][w].mesi == MesiI && cooldown[set][w] == 0) begin
         if (victim_busy_ways[w]) cov_busy_block++;
