@@ -103,12 +103,12 @@ Tag copy 0 serves a fill tag write first and loads second. A load refused copy
 whether or not C1 frees, because whether C1 frees depends on the data grant of
 the same cycle. A load held in C0 by C1 therefore reads its set again in the
 next cycle. These reads add to ``TAG_ENABLES``, which ``tx_power_mix`` reports
-beside the data-macro figure and not in it. Tag copy 1 serves the snoop lookup first, then
-the fill tag write, then the fill tag read, then the drain lookup. A fill tag
-write needs both copies in the same cycle, so it waits for a cycle without a
-snoop lookup, and the snoop pipeline never stalls for it. When a fill or a
-drain has waited four cycles for copy 1, ``adl_snoop`` holds back its snoop
-credits until the waiter has had its cycle.
+beside the data-macro figure and not in it. Tag copy 1 serves the snoop lookup
+first, then the fill tag write, then the fill tag read, then the drain lookup.
+A fill tag write needs both copies in the same cycle, so it waits for a cycle
+without a snoop lookup, and the snoop pipeline never stalls for it. When a
+fill or a drain has waited four cycles for copy 1, ``adl_snoop`` holds back
+its snoop credits until the waiter has had its cycle.
 
 Row buffer
 ----------
@@ -537,14 +537,14 @@ Power
 
 A load hit enables one tag macro and one data macro at most, and a snoop miss
 enables no data macro. A load held in C0 by a load in C1 enables tag copy 0
-once more in each cycle it waits. The R and W flops, their clear logic and the signature
-run on a clock from ``adl_clock_gate``. Its enable is high in ACTIVE, COMMIT and
-ABORTED, and in the first IDLE cycle after each, which applies the final
-clear. Commit and
-abort do not access a macro. ``adl_regs`` counts data-macro enables, tag-macro
-enables and enabled cycles of the gated clock. The enables, accepted loads and
-stores and the MSHR occupancy come from other units in the cycle they happen,
-so ``adl_regs`` registers them at its input and counts them one cycle late.
+once more in each cycle it waits. The R and W flops, their clear logic and the
+signature run on a clock from ``adl_clock_gate``. Its enable is high in
+ACTIVE, COMMIT and ABORTED, and in the first IDLE cycle after each, which
+applies the final clear. Commit and abort do not access a macro. ``adl_regs``
+counts data-macro enables, tag-macro enables and enabled cycles of the gated
+clock. The enables, accepted loads and stores and the MSHR occupancy come from
+other units in the cycle they happen, so ``adl_regs`` registers them at its
+input and counts them one cycle late.
 
 Errors and reset
 ================
@@ -730,7 +730,7 @@ known limits of the present RTL.
    * - Load touch (``ld_touch_valid``) to ``adl_tag``
      - It follows the data grant of the hit way.
    * - Load and drain misses to ``adl_miss`` (``ld_miss_valid``,
-       ``dr_miss_valid``, ``dr_clean_valid``) and their ready signals
+       ``dr_miss_valid``) and their ready signals
      - They follow the tag compare of the same cycle.
    * - Copy 1 and copy 0 grants (``dr_tag_gnt``, ``fill_tag_rd_gnt``,
        ``fill_tag_wr_gnt``, ``ld_tag_gnt``)
