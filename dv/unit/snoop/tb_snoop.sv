@@ -1074,7 +1074,8 @@ module tb_snoop;
     bit seen_rsp = 1'b0;
     bit seen_dat = 1'b0;
 
-    while (outstanding != 0 || hn_credits == 0) @(posedge clk);
+    // a commit left over from the random phases would clear the R and W set up below
+    while (outstanding != 0 || hn_credits == 0 || tx_commit || tx_gang_clear) @(posedge clk);
     @(negedge clk);
     dir_cases++;
     set  = SetWidth'(40 + dir_cases % 20);
