@@ -619,8 +619,9 @@ task automatic test_regs_under_traffic();
           cycles_at = at;
         end
         RegLoads, RegStores: begin
-          low = count_accepted(address == RegStores, clear_at, at - CountSlack);
-          high = count_accepted(address == RegStores, clear_at, at);
+          // an access is counted at the edge after it, so the clear keeps the one of its own edge
+          low = count_accepted(address == RegStores, clear_at - 1, at - CountSlack);
+          high = count_accepted(address == RegStores, clear_at - 1, at);
           if (64'(value) < low || 64'(value) > high) begin
             fail($sformatf("%s reads %0d under traffic, expected %0d to %0d", reg_name(address), value, low, high));
           end
