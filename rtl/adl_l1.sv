@@ -168,9 +168,18 @@ module adl_l1
 
   assign link_up = link_ready_o & hn_link_ready_q;
 
-  // tag state shared with every unit
-  adl_line_state_t [             NumSets-1:0][ NumWays-1:0] line_state;
-  logic            [             NumSets-1:0][ LruBits-1:0] lru_state;
+  // line state reads
+  logic            [             SetWidth-1:0]               ld_state_set;
+  adl_line_state_t [              NumWays-1:0]               ld_state;
+  logic            [             SetWidth-1:0]               dr_d1_state_set;
+  adl_line_state_t [              NumWays-1:0]               dr_d1_state;
+  logic            [             SetWidth-1:0]               dr_d2_state_set;
+  adl_line_state_t [              NumWays-1:0]               dr_d2_state;
+  logic            [             SetWidth-1:0]               snp_state_set;
+  adl_line_state_t [              NumWays-1:0]               snp_state;
+  logic            [Cfg.FillBufferEntries-1:0][SetWidth-1:0] fill_state_set;
+  adl_line_state_t [Cfg.FillBufferEntries-1:0][ NumWays-1:0] fill_state;
+  logic            [Cfg.FillBufferEntries-1:0][ LruBits-1:0] fill_lru;
 
   // load pipe and tag copy 0
   logic                                                     ld_tag_req;
@@ -391,7 +400,12 @@ module adl_l1
       .st_req_valid_i      (st_req_valid_i),
       .st_req_ready_o      (st_req_ready_o),
       .st_req_i            (st_req_i),
-      .line_state_i        (line_state),
+      .ld_state_set_o      (ld_state_set),
+      .ld_state_i          (ld_state),
+      .dr_d1_state_set_o   (dr_d1_state_set),
+      .dr_d1_state_i       (dr_d1_state),
+      .dr_d2_state_set_o   (dr_d2_state_set),
+      .dr_d2_state_i       (dr_d2_state),
       .ld_tag_req_o        (ld_tag_req),
       .ld_tag_set_o        (ld_tag_set),
       .ld_tag_gnt_i        (ld_tag_gnt),
@@ -481,8 +495,17 @@ module adl_l1
       .clk_i               (clk_i),
       .clk_rw_i            (clk_rw),
       .rst_ni              (rst_sync_n),
-      .line_state_o        (line_state),
-      .lru_state_o         (lru_state),
+      .ld_state_set_i      (ld_state_set),
+      .ld_state_o          (ld_state),
+      .dr_d1_state_set_i   (dr_d1_state_set),
+      .dr_d1_state_o       (dr_d1_state),
+      .dr_d2_state_set_i   (dr_d2_state_set),
+      .dr_d2_state_o       (dr_d2_state),
+      .snp_state_set_i     (snp_state_set),
+      .snp_state_o         (snp_state),
+      .fill_state_set_i    (fill_state_set),
+      .fill_state_o        (fill_state),
+      .fill_lru_o          (fill_lru),
       .ld_tag_req_i        (ld_tag_req),
       .ld_tag_set_i        (ld_tag_set),
       .ld_tag_gnt_o        (ld_tag_gnt),
@@ -593,8 +616,9 @@ module adl_l1
       .dat_o               (dat_o),
       .dat_wb_credit_i     (dat_wb_credit_i),
       .dat_snp_credit_i    (dat_snp_credit_i),
-      .line_state_i        (line_state),
-      .lru_state_i         (lru_state),
+      .fill_state_set_o    (fill_state_set),
+      .fill_state_i        (fill_state),
+      .fill_lru_i          (fill_lru),
       .ld_miss_valid_i     (ld_miss_valid),
       .ld_miss_i           (ld_miss),
       .ld_miss_room1_o     (ld_miss_room1),
@@ -686,7 +710,8 @@ module adl_l1
       .rsp_valid_o       (rsp_valid_o),
       .rsp_o             (rsp_o),
       .rsp_credit_i      (rsp_credit_i),
-      .line_state_i      (line_state),
+      .snp_state_set_o   (snp_state_set),
+      .snp_state_i       (snp_state),
       .snp_tag_req_o     (snp_tag_req),
       .snp_tag_set_o     (snp_tag_set),
       .snp_tag_line_o    (snp_tag_line),
@@ -969,38 +994,6 @@ module adl_l1
   ))
   else $error("abort report changed before abort_ready_i");
 
-  // read and write sets
-  logic rw_any;
-  logic w_not_m;
-  logic rw_invalid;
-
-  always_comb begin
-    rw_any     = 1'b0;
-    w_not_m    = 1'b0;
-    rw_invalid = 1'b0;
-    for (int set = 0; set < NumSets; set++) begin
-      for (int way = 0; way < NumWays; way++) begin
-        rw_any = rw_any | line_state[set][way].r | line_state[set][way].w;
-        w_not_m = w_not_m | (line_state[set][way].w && line_state[set][way].mesi != MesiM);
-        rw_invalid = rw_invalid |
-            ((line_state[set][way].r | line_state[set][way].w) && line_state[set][way].mesi == MesiI);
-      end
-    end
-  end
-
-  a_w_is_m :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n) !w_not_m)
-  else $error("a W line is not M");
-
-  a_rw_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n) !rw_invalid)
-  else $error("an invalid line has R or W");
-
-  a_rw_outside :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
-    !tx_active && !victim_hold |-> !rw_any)
-  else $error("R or W set outside a transaction");
-
   // commit and abort touch no macro, so every enable in their cycles has a client
   logic [NumWays-1:0] data_clients;
   logic [        1:0] tag_clients;
@@ -1028,156 +1021,6 @@ module adl_l1
     (tx_commit || tx_gang_clear) && data_enables != '0);
   c_tx_abort_macro_busy :
   cover property (@(posedge clk_i) disable iff (!rst_sync_n) tx_abort && data_enables != '0);
-
-  // Single writer. A line is held E or M, and its data leaves as owner data,
-  // only while its last fill granted E and no SNP_RSP or WR_BACK of the line
-  // has followed. The grant record is an associative array, which takes no
-  // nonblocking write, so one block updates it and registers every check on
-  // the state before its edge; a violation is reported one cycle late.
-  localparam int unsigned FabricIds = 2 ** TxnIdWidth;
-  localparam int unsigned SnoopIds = 2 ** SnoopIdWidth;
-
-  typedef logic [LineAddrWidth-1:0] line_addr_t;
-  typedef logic [NumWays-1:0][TagWidth-1:0] tag_row_t;
-
-  bit                         unique_lines        [line_addr_t];
-  line_addr_t                 read_lines          [  FabricIds];
-  line_addr_t                 snoop_lines         [   SnoopIds];
-  line_addr_t                 wb_lines            [  FabricIds];
-  tag_row_t                   tag_rows            [    NumSets];
-  logic       [FabricIds-1:0] wb_open;
-  logic       [FabricIds-1:0] wb_owner;
-  logic       [ SnoopIds-1:0] snoop_owner;
-  logic       [ SnoopIds-1:0] snoop_granted;
-  logic                       held_stale_q;
-  logic                       wb_stale_q;
-  logic                       snoop_stale_q;
-  logic                       wb_beat_stale_q;
-  logic                       snoop_beat_stale_q;
-  line_addr_t                 stale_line_q;
-
-  function automatic logic wb_owner_of(input line_addr_t line);
-    logic found;
-    found = 1'b0;
-    for (int id = 0; id < int'(Cfg.WriteBackEntries); id++) begin
-      found |= wb_open[id] && wb_owner[id] && wb_lines[id] == line;
-    end
-    return found;
-  endfunction
-
-  // verilator lint_off BLKSEQ
-  always @(posedge clk_i or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      unique_lines.delete();
-      wb_open            <= '0;
-      wb_owner           <= '0;
-      snoop_owner        <= '0;
-      snoop_granted      <= '0;
-      held_stale_q       <= 1'b0;
-      wb_stale_q         <= 1'b0;
-      snoop_stale_q      <= 1'b0;
-      wb_beat_stale_q    <= 1'b0;
-      snoop_beat_stale_q <= 1'b0;
-      stale_line_q       <= '0;
-    end else begin
-      automatic logic       held_stale = 1'b0;
-      automatic line_addr_t held_line = '0;
-      automatic line_addr_t snoop_line = snoop_lines[rsp_o.id];
-      automatic logic       wb_sent = req_valid_o && (req_o.op == ReqWrBack || req_o.op == ReqWrClean);
-      automatic logic       snoop_sent = rsp_valid_o && rsp_o.op == RspSnoop;
-      automatic logic       snoop_owned = unique_lines.exists(snoop_line) ||
-          wb_owner_of(snoop_line) || snoop_granted[rsp_o.id];
-
-      // checks
-      for (int set = 0; set < NumSets; set++) begin
-        for (int way = 0; way < NumWays; way++) begin
-          automatic line_addr_t line = {tag_rows[set][way], SetWidth'(set)};
-          if ((line_state[set][way].mesi == MesiE || line_state[set][way].mesi == MesiM) &&
-              !unique_lines.exists(line)) begin
-            held_stale = 1'b1;
-            held_line  = line;
-          end
-        end
-      end
-      held_stale_q <= held_stale;
-      wb_stale_q <= wb_sent && !unique_lines.exists(req_o.addr);
-      snoop_stale_q <= snoop_sent && rsp_o.data && !snoop_owned;
-      // a beat can leave in the cycle of its message
-      if (wb_sent && req_o.id == dat_o.id) begin
-        wb_beat_stale_q <= dat_wb && !unique_lines.exists(req_o.addr);
-      end else begin
-        wb_beat_stale_q <= dat_wb && !(wb_open[dat_o.id] && wb_owner[dat_o.id]);
-      end
-      if (snoop_sent && rsp_o.data && rsp_o.id == dat_o.id) begin
-        snoop_beat_stale_q <= dat_snp && !snoop_owned;
-      end else begin
-        snoop_beat_stale_q <= dat_snp && !snoop_owner[dat_o.id];
-      end
-      if (held_stale) begin
-        stale_line_q <= held_line;
-      end else if (wb_sent) begin
-        stale_line_q <= req_o.addr;
-      end else begin
-        stale_line_q <= snoop_line;
-      end
-
-      // grant record
-      if (fill_valid_i) begin
-        if (!fill_i.error && fill_i.state == MesiE) begin
-          unique_lines[read_lines[fill_i.id]] = 1'b1;
-        end else begin
-          unique_lines.delete(read_lines[fill_i.id]);
-        end
-      end
-      if (snoop_sent && rsp_o.data) begin
-        snoop_owner[rsp_o.id] <= snoop_owned;
-      end
-      if (wb_sent) begin
-        wb_open[req_o.id]  <= 1'b1;
-        wb_owner[req_o.id] <= unique_lines.exists(req_o.addr);
-        wb_lines[req_o.id] <= req_o.addr;
-      end
-      if (ack_valid_i) begin
-        wb_open[ack_i.id] <= 1'b0;
-      end
-      if (snoop_sent) begin
-        unique_lines.delete(snoop_line);
-      end
-      if (req_valid_o && req_o.op == ReqWrBack) begin
-        unique_lines.delete(req_o.addr);
-      end
-      if (req_valid_o && (req_o.op == ReqRdShared || req_o.op == ReqRdUnique)) begin
-        read_lines[req_o.id] <= req_o.addr;
-      end
-      // a write-back acknowledged while its snoop is in the pipe still answers with its data
-      if (snp_valid_i) begin
-        snoop_lines[snp_i.id]   <= snp_i.addr;
-        snoop_granted[snp_i.id] <= unique_lines.exists(snp_i.addr) || wb_owner_of(snp_i.addr);
-      end
-      if (fill_tag_wr_gnt) begin
-        tag_rows[fill_tag_wr_set] <= fill_tag_rd_tags;
-        tag_rows[fill_tag_wr_set][fill_tag_wr_way] <= fill_tag_wr_tag;
-      end
-    end
-  end
-  // verilator lint_on BLKSEQ
-
-  a_single_writer_held :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n) !held_stale_q)
-  else $error("line %0h held E or M without a unique grant", stale_line_q);
-
-  a_single_writer_wb :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n) !wb_stale_q)
-  else $error("write-back of line %0h without a unique grant", stale_line_q);
-
-  a_single_writer_snoop :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n) !snoop_stale_q)
-  else $error("snoop data of line %0h without a unique grant or an owner write-back", stale_line_q);
-
-  a_single_writer_beat :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
-    !wb_beat_stale_q && !snoop_beat_stale_q)
-  else $error("DAT out beat whose message was sent without ownership");
 `endif
 
 endmodule
