@@ -321,6 +321,7 @@ module adl_l1
   logic                                                     comp_ack_ready;
   logic            [            SetWidth-1:0]               victim_set;
   logic            [             NumWays-1:0]               victim_busy_ways;
+  logic                                                     victim_busy_any;
 
   // transaction control
   logic                                                     tx_active;
@@ -680,6 +681,7 @@ module adl_l1
       .comp_ack_ready_i    (comp_ack_ready),
       .victim_set_o        (victim_set),
       .victim_busy_ways_i  (victim_busy_ways),
+      .victim_busy_any_i   (victim_busy_any),
       .tx_active_i         (tx_active),
       .tx_abort_i          (tx_abort),
       .victim_hold_i       (victim_hold),
@@ -752,6 +754,7 @@ module adl_l1
       .comp_ack_ready_o  (comp_ack_ready),
       .victim_set_i      (victim_set),
       .victim_busy_ways_o(victim_busy_ways),
+      .victim_busy_any_o (victim_busy_any),
       .sig_hit_i         (sig_hit),
       .tx_commit_i       (tx_commit),
       .tx_gang_clear_i   (tx_gang_clear),
