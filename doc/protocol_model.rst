@@ -57,24 +57,34 @@ File                                       Contents
                                            and directory invariants (shared)
 ``adl_fabric.m``, ``adl_tx.m``             Start state, rules and the properties of the
                                            model
-``adl_pipe.m``                             The pipeline model, in one file
+``adl_pipe.m``                             The pipeline model with the in-order drain
+``adl_pipe_queue.m``                       The pipeline model with the drain queue
 ========================================== ================================================
 
-==================== ============ ================================================= ==============================
-Configuration        Model        Cut down or changed                               Expected
-==================== ============ ================================================= ==============================
-fabric               fabric       nothing beyond the sizes of the model             pass
-tx                   transaction  one transaction at a time, no silent evictions    pass
-tx-progress          transaction  one line                                          pass
-tx-progress-broken   transaction  as ``tx-progress``, and a late write-back is      fails with a liveness violation
-                                  dropped without WB_ACK (a seeded fault)
-tx-as-specified      transaction  as ``tx``, no liveness check, and an errored      fails (case 4)
-                                  upgrade that drops an R line does not abort
-tx-full              transaction  nothing beyond the sizes of the model             pass
-pipe                 pipeline     no load replay, no SNP_SHARED                     pass
-pipe-as-specified    pipeline     as ``pipe``, and an abort that drops an unsent    fails with a deadlock (case 5)
-                                  clean copy does not release the held read
-==================== ============ ================================================= ==============================
+============================= ============ ================================================= ==============================
+Configuration                 Model        Cut down or changed                               Expected
+============================= ============ ================================================= ==============================
+fabric                        fabric       nothing beyond the sizes of the model             pass
+tx                            transaction  one transaction at a time, no silent evictions    pass
+tx-progress                   transaction  one line                                          pass
+tx-progress-broken            transaction  as ``tx-progress``, and a late write-back is      fails with a liveness violation
+                                           dropped without WB_ACK (a seeded fault)
+tx-as-specified               transaction  as ``tx``, no liveness check, and an errored      fails (case 4)
+                                           upgrade that drops an R line does not abort
+tx-full                       transaction  nothing beyond the sizes of the model             pass
+pipe                          pipeline     no load replay, no SNP_SHARED                     pass
+pipe-as-specified             pipeline     as ``pipe``, and an abort that drops an unsent    fails with a deadlock (case 5)
+                                           clean copy does not release the held read
+pipe-queue                    drain queue  no transactions                                   pass
+pipe-queue-tx                 drain queue  no victims, no SNP_SHARED, urgent after one lost     pass
+                                           cycle
+pipe-queue-row-order-broken   drain queue  as ``pipe-queue``, and a younger entry of a row   fails (lost store)
+                                           reads before the older has written (seeded)
+pipe-queue-snoop-match-broken drain queue  as ``pipe-queue``, and a plain match in S1 does   fails (L2 old)
+                                           not make the snoop take data (seeded)
+pipe-queue-d1-broken          drain queue  as ``pipe-queue``, and D1 ignores the S2 and      fails (write to a line not
+                                           victim events of its cycle (seeded)               held in E or M)
+============================= ============ ================================================= ==============================
 
 Fabric model
 ------------
@@ -463,6 +473,133 @@ write can be refused. The configuration with both on was run by hand (Results).
 ``pipe-as-specified`` is ``pipe`` with ``AbortReleasesHeldRead`` off, which is the
 specification before decision 10.
 
+Drain queue
+~~~~~~~~~~~
+
+The drain-queue model (``dv/model/adl_pipe_queue.m``) is the pipeline model with the drain
+of the architecture's revised design in place of D2: D0 picks an entry and reads tag copy
+1, D1 compares, and an E or M hit (for a transactional store, E, or M with W set) enters
+the drain queue with its way and row. The load, snoop, fill, clean-copy and transaction
+parts are those of the pipeline model. The block holds one line of two rows in a set of two
+ways, and each row has two byte groups. The store buffer and the queue have two entries,
+so both entries can sit in the queue, for one row or for two.
+
+================ ==========================================================================
+Part             Model
+================ ==========================================================================
+Store            A store writes one or both byte groups of a row. It merges into the
+                 entry of its row that D0 has not yet picked, or takes a free entry. An
+                 entry that D0 has picked never takes a merge again, also after its queue
+                 entry is cancelled.
+D0               The oldest entry that is not waiting on an MSHR and not in D0, D1 or the
+                 queue, picked only while the queue can take every entry in D0 and D1
+                 and the new one. Held when the snoop lookup or a fill takes tag copy 1.
+D1               Compare, with the S2 outcome and the victim invalidation of the same
+                 cycle applied. An E or M hit enters the queue, and the other outcomes
+                 are those of the pipeline model.
+Queue issue      Per cycle up to two row reads and two row writes, in age order, each on
+                 a way that no snoop data read, fill or victim holds and that no older
+                 drain takes in that cycle. A read is needed unless the mask is full. A
+                 read of the row held in the row buffer needs no way. A younger entry of
+                 a row reads and writes only after every older entry of the row has
+                 written. No write issues in the cycle of an abort or of an S2 event on
+                 its way, nor while a load of its row that searched the store buffer
+                 before the entry's store waits in C1.
+Load priority    The candidates are chosen from flops, and the load's hit way then masks
+                 them, unless the drain is urgent and the load has replayed fewer than
+                 two times. A load that has replayed twice masks every drain on its way.
+                 A drain that has lost its way for ``UrgentAfter`` cycles while queued is
+                 urgent.
+Write            Line M, W for a transactional store, the entry freed. The read row
+                 keeps the bytes of the row as they were at the read.
+Cancellation     An S2 event on the entry's way, a victim invalidation of the way, a fill
+                 into the way and the abort edge return the entry to the store buffer
+                 with its own bytes only.
+Row buffer       The last row read (way and row). A write of the row keeps it valid, and
+                 a fill or victim of its way clears it.
+S1               Matches D1 and every queued entry of its line. A transactional match is a
+                 conflict. A plain match on a valid line makes the snoop take data.
+Snoop data       Taken from the line at the end of the S2 cycle, and the data read holds
+                 the line's way in S3.
+Victim           A cycle parameter. The fill and victim engine evicts the line of a way
+                 for a line of another address, if the line has no R, W, MSHR,
+                 write-back entry or snoop in flight. An M line is copied into a
+                 write-back entry and sent with WR_BACK.
+================ ==========================================================================
+
+Data is tracked per byte group. A store's own bytes are the latest store of the core to
+them, or superseded by a younger store. Bytes copied from a row by a queue read stay
+current until a write of the row changes them. The line keeps the freshness of the
+pipeline model per byte group. A load searches the store buffer in its first C1 cycle and
+keeps the result, and each of the other byte groups must not have been written by a
+younger store by the time the load reads its row.
+
+============================================ ==================================================
+Property                                     Check
+============================================ ==================================================
+Ownership                                    A queued write finds its line E or M in its way,
+                                             and the home node lists every E or M line. A W
+                                             line is M.
+Data                                         A write applies its own bytes only when they are
+                                             the latest store or a younger store of them is
+                                             still in the buffer, and writes back copied
+                                             bytes only while they are current. A load
+                                             returns the last write or its own transaction's
+                                             write, and never a store accepted after its
+                                             search. Snoop data and the L2 checks are those
+                                             of the pipeline model.
+Order                                        Two entries of one row are written in age order.
+Transactions                                 A transactional drain writes only while its
+                                             transaction is active. The commit waits for an
+                                             empty store buffer, so a queued transactional
+                                             write after the commit would fail the same
+                                             check.
+Replay bound                                 A load that has replayed twice never loses its
+                                             way to a drain.
+Drain progress                               An urgent drain loses its way to loads at most
+                                             twice (the number of queue entries) between two
+                                             cycles in which a snoop data read, fill or
+                                             victim takes the way.
+Deadlock                                     Rumur deadlock check.
+============================================ ==================================================
+
+The covers include a load that loses its way to an urgent drain twice, a load that has
+replayed twice going ahead of a queued drain, a row taken from the row buffer with another
+entry of its row queued, a plain queued write in the S1 cycle of its line, a queued write
+with a younger entry of its row queued, a queued drain cancelled by S2, a victim of a way
+with a queued drain, a D1 compare that applies an event of its cycle, a plain match that
+makes a snoop of an E line take data, and, with transactions, the conflicts of S1 by load
+and drain match, a commit of written lines and an abort with a full queue.
+
+The queue model leaves out the following, in addition to what the pipeline model leaves
+out.
+
+* One line and one set. Two lines in one set always sit in different ways, so they never
+  meet on a data way, and the second row of one line gives the collisions instead. The
+  second line, a second set and other lines in the way are left to the victim parameter.
+* Two store-buffer and two queue entries instead of eight and four. The queue is never
+  full, so a D1 hit never waits for it.
+* A fill into a way with a queued entry is modelled, but it cannot happen while the
+  other cancellations hold, because the way is freed only by an S2 or victim
+  invalidation, which cancels the entry first.
+* Four rows per line are reduced to two, and the victim copy of a dirty line takes one
+  cycle in which the engine holds the way. A victim copy that spans cycles is not
+  modelled.
+* The pressure rule (six or more entries waiting for their lookup) and the tag copy 1
+  waiting rule of DR12 are left out, and the rest count of a cancelled entry is not
+  modelled.
+* A load served from the row buffer still takes its way.
+
+``UrgentAfter`` is 4 (decision 12), except in ``pipe-queue-tx``, which sets it to 1 to
+finish within five minutes and leaves the number itself to ``pipe-queue``. ``Transactions`` lets the core start
+transactions, ``Victims`` allows victim invalidations and ``SharedSnoops`` lets the home
+node send SNP_SHARED. ``pipe-queue`` runs without transactions and ``pipe-queue-tx`` without
+victims and SNP_SHARED, because together they do not finish within five minutes. The
+three broken configurations each turn one rule of the queue off: ``RowAgeOrder`` (the
+younger entry of a row reads only after the older has written), ``PlainSnoopMatch`` and
+``D1SeesEvents``. They are deliberate test bugs that show the model catches the fault,
+and they are not results for the design.
+
 Results
 -------
 
@@ -640,7 +777,8 @@ Decisions for the specification
 
 The protocol was open on the following points before the models, and each decision is
 needed for them to pass. Decisions 1 to 8 come from the fabric model, 9 from the
-transaction model and 10 from the pipeline model.
+transaction model, 10 from the pipeline model and 11 to 13 from the drain-queue model,
+where the architecture leaves the choice open.
 
 #. Messages in one channel and in different channels can arrive in any order, and the
    protocol depends on no ordering. No channel carries two messages for the same L1 and
@@ -667,6 +805,27 @@ transaction model and 10 from the pipeline model.
    ``CauseCapacity`` when that copy has R set (case 4).
 #. A read held behind a write-back entry is released when an abort drops the entry before
    its WR_CLEAN is sent, as it is by a WB_ACK (case 5).
+#. When a load and drain reads meet in one cycle, the row buffer keeps the row that the
+   load read from the macro. Without a load read it keeps the row of the oldest drain read
+   from the macro, and a read served from the row buffer leaves it unchanged. The load's
+   row is kept because the store of an in-place update drains into the row that its load
+   has just read, so the drain then needs no macro read, whereas a drain read is needed
+   again only by a younger entry of the same row, which may read only after the older
+   entry has written and the write keeps the row buffer valid.
+#. A queued drain becomes urgent after 4 lost cycles, counted while it is queued, over its
+   read and its write together, in the cycles in which it could issue but a snoop data
+   read, the fill or victim engine or the load held its way. The count is kept until the
+   entry is written or cancelled. On random hits the load falls on a given way in about
+   one cycle in eight, so an entry that needs a read and a write loses four cycles in
+   about one case in 900, against one in 140 for 3 lost cycles and one in 23 for 2. The
+   resulting load replays then cost less than 0.005 loads a cycle, which keeps the random
+   hit stream at 1.00 loads a cycle to two decimals, and the drain is still bounded behind
+   a load stream on its way.
+#. D0 picks an entry only while the queue can take every entry in D0 and D1 and the new
+   one, so a D1 hit never waits for a queue entry. Of two drains on one way in a cycle the
+   older goes first. A store-buffer entry that D0 has picked never takes a merge again, also
+   after its queue entry is cancelled, because a store merged into it would become older
+   than a younger entry of its row.
 
 The pipeline model also takes the following timing where the microarchitecture chapter is
 silent, and its results hold for this timing.

@@ -7,7 +7,7 @@ const
 
   -- lost cycles after which a queued drain goes ahead of a load that has not
   -- replayed twice
-  UrgentAfter : 3;
+  UrgentAfter : 4;
 
   -- an abort that drops an unsent clean copy releases the read held behind it
   AbortReleasesHeldRead : true;
@@ -373,6 +373,8 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
     & (snoopIn != SnoopNone | coreLine = snoopLine)
     & (coreOp = CoreStore | storeMask = 3)
     & (coreOp = CoreLoad | coreOp = CoreStore | isundefined(b.rowRow) | coreRow = b.rowRow)
+    & (victim | (snoopIn = SnoopNone & fillWaiting(b))
+       | forall l : Line do b.lines[l].state = Invalid | b.lines[l].way = engineWay end)
     -- core request
     & (coreOp = CoreNone
      | (coreOp = CoreLoad & b.ctrl = CtrlNone & b.tx != TxCommit1 & b.tx != TxCommit2)
@@ -474,6 +476,10 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
         end;
       end;
     end;
+
+    cover !Victims
+          | (victim & exists e : Entry do b.sb[e].valid & b.sb[e].queued & b.sb[e].way = engineWay end)
+          "victim of a way with a queued drain";
 
     -- abort sources, masked from the first commit cycle on
     explicitAbort := coreOp = CoreAbort;
@@ -783,8 +789,6 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
     -- holds a miss of the line from this cycle on
     if victim then
       alias l : victimLine do
-        cover exists e : Entry do b.sb[e].valid & b.sb[e].queued & b.sb[e].way = engineWay end
-              "victim of a way with a queued drain";
         cancelWay(n, engineWay);
         for r : Row do
           for h : Half do overwriteRow(n, engineWay, r, h); end;
