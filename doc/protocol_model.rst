@@ -33,7 +33,8 @@ Variable          Default       Use
 ``MODEL_BUILD``   build/model   Folder for the generated models and logs
 ================= ============= ====================================================
 
-With the defaults every configuration except ``tx-full`` is run, each within 300 seconds.
+With the defaults every configuration except ``tx-full`` is run, each within 300 seconds. ``pipe-queue-tx`` took 221 s of its 300 s, so it is the first to cut down further if
+the model grows.
 ``tx-full`` is run on its own with ``make model MODEL_TIMEOUT=3600 MODEL_CONFIGS=tx-full``.
 
 The fabric and transaction models share their message types, credit counts, home node and
@@ -671,6 +672,36 @@ each model.
      - deadlock, as expected (case 5)
      - That the deadlock check fails on the specification before decision 10.
      - It is not a result for the design.
+   * - pipe-queue
+     - 547,478
+     - 103
+     - no error
+     - Ownership, data per byte group, row order, the replay bound, the urgent-drain bound and deadlock of the drain queue, with victims and SNP_SHARED.
+     - Transactions, a second line and set, a queue and store buffer of more than two entries, the pressure rule and the tag copy 1 waiting rule.
+   * - pipe-queue-tx
+     - 1,272,358
+     - 221
+     - no error
+     - As ``pipe-queue``, and transactional drains, conflicts by S1 match, the abort edge and the commit against the queue.
+     - As ``pipe-queue``, and victims and SNP_SHARED. A drain is urgent after one lost cycle.
+   * - pipe-queue-row-order-broken
+     - 42,931
+     - 3
+     - lost store, as expected
+     - That the data check fails when the younger entry of a row reads before the older has written (DR18).
+     - It is not a result for the design.
+   * - pipe-queue-snoop-match-broken
+     - 210,514
+     - 27
+     - L2 old, as expected
+     - That the snoop checks fail when a plain S1 match does not take data (DR17).
+     - It is not a result for the design.
+   * - pipe-queue-d1-broken
+     - 58,828
+     - 4
+     - write to a line not held in E or M, as expected
+     - That the ownership check fails when D1 ignores the events of its cycle (DR16).
+     - It is not a result for the design.
 
 The L1s and the lines are scalarsets in both the fabric and the transaction model, and the
 runs use Rumur's heuristic symmetry reduction. The exhaustive reduction was measured on
@@ -845,6 +876,16 @@ silent, and its results hold for this timing.
 
 Counterexamples
 ---------------
+
+The drain-queue model found no counterexample of the queue as the architecture states it,
+in ``pipe-queue`` and ``pipe-queue-tx``. The rules of the queue that the runs depend on are
+decisions 11 to 13 and the rules of the architecture's Drain paragraph, and three of them
+are shown to be needed by the broken configurations. Two points were found by reasoning
+and are outside the model: a victim copy of a dirty line takes four row reads, and a
+queued write between the last read and the invalidation of the victim would be lost
+unless the engine holds the way until the invalidation. The snoop data of an invalidated
+line is read after S3, so a fill must not choose that way until the read is done. Both
+must be stated by the specification of the fill and victim engine.
 
 Case 1. Store during a clean copy
   *Stimulus.* The L1 holds line X in M with value A. A transactional store to X makes the
