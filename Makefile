@@ -554,7 +554,7 @@ formal:
 
 mutants:
 	@[ -f dv/mutants/mutants.tsv ] || { echo "mutants: dv/mutants/mutants.tsv is missing (not drawn yet)"; exit 1; }
-	@bash dv/mutants/run.sh $(MUTANTS)
+	@NPROC=$(NPROC) bash dv/mutants/run.sh $(MUTANTS)
 
 clean:
 	rm -rf build
