@@ -115,48 +115,56 @@ endif
 
 # Verilator inlines every task into the test process that calls it, so the test processes make
 # up most of the generated C++. Files holding mostly test processes are compiled with the cold
-# code at TB_OPT_TESTS and the rest (design, bus models, checkers) at TB_OPT.
+# code at TB_OPT_TESTS and the rest (design, bus models, checkers) at TB_OPT, or at Verilator's
+# default of -Os in a unit testbench.
 TB_OPT ?= -O2
 TB_OPT_TESTS ?= -O0
+UNIT_OPT ?= -Os
 
 tb_flags = $(if $(findstring -cov,$(1)),--coverage-line --coverage-user dv/tb/tb_coverage.vlt) \
   $(if $(findstring -only,$(1)),-GTests='"$(TB_ONLY_TESTS)"')
+
+# compile the generated C++ in $(1), model $(2), optimization $(3), log $(4)
+define tb_compile
+classes() { awk -v list=$$1 '$$1 == list && $$2 == "+=" { inside = 1; next } \
+  inside && NF == 0 { inside = 0 } inside && $$1 != "\\" { print $$1 }' $(1)/$(2)_classes.mk; }; \
+rm -f $(1)/cold.list $(1)/hot.list; \
+for class in $$(classes VM_CLASSES_FAST); do \
+  awk '/^[A-Za-z].*\) \{$$/ { test = /_eval_initial__TOP__(tb_top__)?Vtiming__/ } \
+    { if (test) tests++; else other++ } END { exit !(tests > other) }' $(1)/$$class.cpp \
+    && echo $$class >> $(1)/cold.list || echo $$class >> $(1)/hot.list; \
+done; \
+touch $(1)/cold.list $(1)/hot.list; \
+make -C $(1) -f $(2).mk -j $(NPROC) VM_CLASSES_FAST="$$(cat $(1)/hot.list)" \
+  VM_CLASSES_SLOW="$$(classes VM_CLASSES_SLOW) $$(cat $(1)/cold.list)" \
+  OPT_FAST=$(3) OPT_SLOW=$(TB_OPT_TESTS) OPT_GLOBAL=$(3) >> $(4) 2>&1
+endef
 
 build/tb/%/Vtb_top: $(RTL_SOURCES) $(TB_SOURCES) $$(if $$(findstring -only,$$*),build/tb/only.list)
 	@mkdir -p build/tb/$*
 	@echo "build: tb_top, $* build"
 	@rm -f $@
 	@build=$(firstword $(subst -, ,$*)); log=build/tb/$*.log; dir=build/tb/$*; \
-	start=$$(date +%s); rm -f $$dir/cold.list $$dir/hot.list; \
+	start=$$(date +%s); \
 	verilator --cc --exe --main --timing --assert -j $(NPROC) --output-groups 0 --top-module tb_top -f rtl/adl_$$build.f -f dv/tb/tb.f \
 	  $(call tb_flags,$*) -GSigBuild=$$([ $$build = sig ] && echo 1 || echo 0) -Mdir $$dir > $$log 2>&1 \
 	  || { tail -40 $$log; echo "build: tb_top $* build FAILED (log: $$log)"; exit 1; }; \
-	classes() { awk -v list=$$1 '$$1 == list && $$2 == "+=" { inside = 1; next } \
-	  inside && NF == 0 { inside = 0 } inside && $$1 != "\\" { print $$1 }' $$dir/Vtb_top_classes.mk; }; \
-	for class in $$(classes VM_CLASSES_FAST); do \
-	  awk '/^[A-Za-z].*\) \{$$/ { test = /_eval_initial__TOP__tb_top__Vtiming__/ } \
-	    { if (test) tests++; else other++ } END { exit !(tests > other) }' $$dir/$$class.cpp \
-	    && echo $$class >> $$dir/cold.list || echo $$class >> $$dir/hot.list; \
-	done; \
-	touch $$dir/cold.list; \
+	$(call tb_compile,$$dir,Vtb_top,$(TB_OPT),$$log) \
+	  || { tail -40 $$log; echo "build: tb_top $* build FAILED (log: $$log)"; exit 1; }; \
 	[ -s $$dir/cold.list ] || [[ $* == *-only ]] \
 	  || { echo "build: no file of test processes found in the generated C++ of $*"; exit 1; }; \
-	make -C $$dir -f Vtb_top.mk -j $(NPROC) VM_CLASSES_FAST="$$(cat $$dir/hot.list)" \
-	  VM_CLASSES_SLOW="$$(classes VM_CLASSES_SLOW) $$(cat $$dir/cold.list)" \
-	  OPT_FAST=$(TB_OPT) OPT_SLOW=$(TB_OPT_TESTS) OPT_GLOBAL=$(TB_OPT) >> $$log 2>&1 \
-	  || { tail -40 $$log; echo "build: tb_top $* build FAILED (log: $$log)"; exit 1; }; \
 	echo "build: tb_top, $* build done in $$(( $$(date +%s) - start )) s, $$(wc -l < $$dir/cold.list) test files at $(TB_OPT_TESTS)"
 
 build/unit/%/stamp: $(RTL_SOURCES) $$(wildcard dv/unit/$$*/*)
 	@mkdir -p build/unit/$*
 	@echo "build: tb_$*"
 	@rm -f $@
-	@extra=dv/unit/$*/tb_$*.sv; \
+	@extra=dv/unit/$*/tb_$*.sv; log=build/unit/$*.log; dir=build/unit/$*; \
 	sed -e 's|//.*||' dv/unit/$*/files.f | grep -qx "$$extra" && extra=; \
-	verilator --binary --timing --assert -j $(NPROC) --top-module tb_$* -f dv/unit/$*/files.f \
-	  $$extra -Mdir build/unit/$* > build/unit/$*.log 2>&1 \
-	  || { rm -f build/unit/$*/Vtb_$*; tail -40 build/unit/$*.log; \
-	       echo "build: tb_$* FAILED (log: build/unit/$*.log)"; exit 1; }
+	failed() { rm -f $$dir/Vtb_$*; tail -40 $$log; echo "build: tb_$* FAILED (log: $$log)"; exit 1; }; \
+	verilator --cc --exe --main --timing --assert -j $(NPROC) --output-groups 0 --top-module tb_$* \
+	  -f dv/unit/$*/files.f $$extra -Mdir $$dir > $$log 2>&1 || failed; \
+	$(call tb_compile,$$dir,Vtb_$*,$(UNIT_OPT),$$log) || failed
 	@touch $@
 
 test-builds: $(TB_BINARIES) $(foreach name,$(UNIT_NAMES),build/unit/$(name)/stamp)
