@@ -155,6 +155,9 @@ build/tb/%/Vtb_top: $(RTL_SOURCES) $(TB_SOURCES) $$(if $$(findstring -only,$$*),
 	  || { echo "build: no file of test processes found in the generated C++ of $*"; exit 1; }; \
 	echo "build: tb_top, $* build done in $$(( $$(date +%s) - start )) s, $$(wc -l < $$dir/cold.list) test files at $(TB_OPT_TESTS)"
 
+# The unit testbenches are built without the dfg pass. Its temporaries are numbered across the
+# model and declared in the model header, so one changed RTL line would change the header that
+# every generated file includes and defeat the compiler cache in the mutant runs.
 build/unit/%/stamp: $(RTL_SOURCES) $$(wildcard dv/unit/$$*/*)
 	@mkdir -p build/unit/$*
 	@echo "build: tb_$*"
@@ -162,7 +165,7 @@ build/unit/%/stamp: $(RTL_SOURCES) $$(wildcard dv/unit/$$*/*)
 	@extra=dv/unit/$*/tb_$*.sv; log=build/unit/$*.log; dir=build/unit/$*; \
 	sed -e 's|//.*||' dv/unit/$*/files.f | grep -qx "$$extra" && extra=; \
 	failed() { rm -f $$dir/Vtb_$*; tail -40 $$log; echo "build: tb_$* FAILED (log: $$log)"; exit 1; }; \
-	verilator --cc --exe --main --timing --assert -j $(NPROC) --output-groups 0 --top-module tb_$* \
+	verilator --cc --exe --main --timing --assert -fno-dfg -j $(NPROC) --output-groups 0 --top-module tb_$* \
 	  -f dv/unit/$*/files.f $$extra -Mdir $$dir > $$log 2>&1 || failed; \
 	$(call tb_compile,$$dir,Vtb_$*,$(UNIT_OPT),$$log) || failed
 	@touch $@
