@@ -157,7 +157,10 @@ build/tb/%/Vtb_top: $(RTL_SOURCES) $(TB_SOURCES) $$(if $$(findstring -only,$$*),
 
 # The unit testbenches are built without the dfg pass. Its temporaries are numbered across the
 # model and declared in the model header, so one changed RTL line would change the header that
-# every generated file includes and defeat the compiler cache in the mutant runs.
+# every generated file includes and defeat the compiler cache in the mutant runs. tb_pipe keeps
+# the pass because its data-macro model closes a false combinational loop (UNOPTFLAT) through the
+# drain that only the pass breaks.
+UNIT_DFG := pipe
 build/unit/%/stamp: $(RTL_SOURCES) $$(wildcard dv/unit/$$*/*)
 	@mkdir -p build/unit/$*
 	@echo "build: tb_$*"
@@ -165,7 +168,7 @@ build/unit/%/stamp: $(RTL_SOURCES) $$(wildcard dv/unit/$$*/*)
 	@extra=dv/unit/$*/tb_$*.sv; log=build/unit/$*.log; dir=build/unit/$*; \
 	sed -e 's|//.*||' dv/unit/$*/files.f | grep -qx "$$extra" && extra=; \
 	failed() { rm -f $$dir/Vtb_$*; tail -40 $$log; echo "build: tb_$* FAILED (log: $$log)"; exit 1; }; \
-	verilator --cc --exe --main --timing --assert -fno-dfg -j $(NPROC) --output-groups 0 --top-module tb_$* \
+	verilator --cc --exe --main --timing --assert $(if $(filter $*,$(UNIT_DFG)),,-fno-dfg) -j $(NPROC) --output-groups 0 --top-module tb_$* \
 	  -f dv/unit/$*/files.f $$extra -Mdir $$dir > $$log 2>&1 || failed; \
 	$(call tb_compile,$$dir,Vtb_$*,$(UNIT_OPT),$$log) || failed
 	@touch $@
