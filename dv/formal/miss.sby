@@ -12,7 +12,10 @@ progress: mode bmc
 progress: depth 28
 
 [engines]
-smtbmc yices
+# abc takes the progress check to depth 28 in about 80 s of CPU, where yices takes 115 s
+prove: smtbmc yices
+cover: smtbmc yices
+progress: abc bmc3
 
 [script]
 # yosys cannot read the concurrent assertions of the units, so the units are

@@ -9,8 +9,10 @@ cover: mode cover
 cover: depth 8
 
 [engines]
-# bitwuzla proves the read and write set checks in about two thirds of the time yices takes
-smtbmc bitwuzla
+# bitwuzla and yices prove the checks in about the same time, and yices reaches the cover
+# points in 37 s where bitwuzla takes 62 s
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 # yosys cannot read the concurrent assertions of the units, so the units are
