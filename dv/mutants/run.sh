@@ -19,13 +19,13 @@ fi
 
 [ -f "$table" ] || { echo "mutants: $table is missing"; exit 1; }
 
-# one mutant: copy the sources, change the line, run the named test there
+# one mutant: copy the tree, change the line, run the named test there
 if [ "${1:-}" = "--one" ]; then
   IFS=$'\t' read -r id file line old new operator test waiver <<< "$2"
   dir=$out/$id
   rm -rf "$dir"
   mkdir -p "$dir"
-  tar -cf - Makefile syn/blocks/partition.mk rtl dv | tar -C "$dir" -xf -
+  tar -C . --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
   # the drawn line may have moved since the draw: follow its text when it is unique
   if [ "$(sed -n "${line}p" "$dir/$file")" != "$old" ]; then
     matches=$(OLD_TEXT="$old" awk '$0 == ENVIRON["OLD_TEXT"] { print NR }' "$dir/$file")
@@ -94,7 +94,9 @@ awk -F'\t' '{
         close(entry)
       }
       close(list)
-      while ((getline text < ("dv/unit/" unit "/tb_" unit ".sv")) > 0) weight++
+      bench = "dv/unit/" unit "/tb_" unit ".sv"
+      while ((getline text < bench) > 0) weight++
+      close(bench)
     }
     printf "%d\t%s\n", weight, $0
   }' "$out/rows" | sort -s -t$'\t' -k1,1nr | cut -f2- > "$out/order"
