@@ -619,6 +619,25 @@ mutant runner does. ``COVERAGE=1`` builds the binaries with line, branch and
 cover point coverage and makes every top-level run write its data for ``make
 coverage``.
 
+The unit testbenches are built the same way, with the files of test
+processes at ``TB_OPT_TESTS`` and the rest at ``-Os`` (``UNIT_OPT``). They
+are also built without Verilator's dfg pass, except ``tb_pipe``, where the
+pass breaks a false combinational loop through the data-macro model and the
+drain. The pass names its temporaries by a count over the whole model and
+declares them in the model header, so that without it a one-line fault
+usually leaves the header, and with it every other generated file,
+unchanged (see Mutants). Every build goes through ccache when it is
+installed, with the cache in ``build/ccache`` unless ``CCACHE_DIR`` is set.
+
+CI runs ``.ci/run``, which calls ``make lint``, ``make elab``, ``make test
+COVERAGE=1``, ``make coverage COVERAGE_RUN=0``, ``make formal`` and ``make
+mutants`` in turn and prints the wall and CPU time of each step and the CPU
+total of the run (user and system time of every child process). Each step
+runs ``NPROC`` jobs at a time, ``nproc`` unless it is set, so the same run
+fits a machine of two cores. Where a proof task has a clearly faster
+engine, its ``.sby`` file names that engine for the task, and the time of
+each candidate is given in a comment there.
+
 Cover points
 ============
 
@@ -1056,6 +1075,21 @@ error, a wall-clock time-out or a line that can no longer be found gives
 no verdict and fails the target. At most two survivors can be waived, each
 with a written reason in the table. One is waived (m25, an equivalent
 mutant of the drain busy flag).
+
+The runner builds only what the named test needs. A row that names a unit
+testbench builds that testbench alone, and a row that names a top-level
+test builds the top-level testbench of each build with that test compiled
+in alone (``TB_ONLY=1``). Each copy is the source tree without ``build``
+and ``.git`` (about 2 MB), and every copy compiles into the cache of the
+tree, so a unit testbench built by ``make test`` or by an earlier mutant
+gives every generated file that the fault leaves unchanged. Rows run
+``NPROC / 2`` at a time (``MUTANT_JOBS``) with two build jobs each, the
+top-level test first and then the unit testbenches from the largest down,
+so that no long build starts last. The copy of a killed mutant is removed
+and its log kept.
+In the last whole run (``make mutants NPROC=2``, after ``make test-builds``
+of the eight unit testbenches), 1,264 compilations of 1,758 came from the
+cache.
 
 The table holds 63 rows. Six rows (m18, m19, m20, m22, m26 and m28) were
 removed because their lines were rewritten for transactions. Rows m31 to

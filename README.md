@@ -92,8 +92,9 @@ tests.
 
 CI (`.ci/run`) runs `make lint`, `make elab`, `make test COVERAGE=1`,
 `make coverage COVERAGE_RUN=0`, `make formal` and `make mutants`, and prints
-the time of each step. The tests run once, with binaries built for
-coverage, and `make coverage COVERAGE_RUN=0` measures the data of that run.
+the wall and CPU time of each step and the CPU total of the run. Every step
+runs `NPROC` jobs at a time, `nproc` unless set. The tests run once, with
+binaries built for coverage, and `make coverage COVERAGE_RUN=0` measures the data of that run.
 On its own, `make coverage` runs `make test COVERAGE=1` first. It needs 90%
 of the RTL lines and branches in each build, every cover point hit in at
 least one build and data from every run. `dv/tb/coverage_exclusions.txt`
@@ -101,15 +102,37 @@ lists excluded lines with their reasons, and it is empty.
 
 The top-level testbench is one binary per build, with every test in a
 process of its own. Generated files that hold mostly test processes are
-compiled without optimization and the rest with `-O2`. Repeated builds share
-a ccache cache when ccache is installed.
+compiled without optimization and the rest with `-O2`, or `-Os` in the unit
+testbenches. Repeated builds share a ccache cache when ccache is installed,
+and every mutant copy compiles into the cache of the tree.
 
-`.ci/run` has not been timed whole on an idle machine in this release. On
-this 8-core machine, shared with other builds at a load average of 15 to 35,
-one run took 22 s for `make lint`, 104 s for `make elab` and 1,509 s for
-`make test COVERAGE=1` (230 passed, 0 failed, with both coverage builds of
-the top-level testbench at about 11 minutes each), and `make coverage
-COVERAGE_RUN=0` 9 s. Formal and mutants were not timed in that run.
+`.ci/run` has not been timed whole since the changes below. Its steps were
+timed one by one with `NPROC=2` on this 8-core machine, shared with other
+builds at a load average of 4 to 19, with an empty compiler cache before the
+first build. CPU time is user plus system time of every process.
+
+| Step | Wall | CPU | Make target |
+| --- | --- | --- | --- |
+| Coverage builds and unit testbenches, before | 2,976 s | 1,820 s | `make test-builds COVERAGE=1 NPROC=2` |
+| 230 tests, 0 failed, before | 710 s | 806 s | `make test COVERAGE=1 NPROC=2` after the builds |
+| Unit testbenches alone, after | 361 s | 481 s | `make test-builds TESTS="tb_data tb_miss tb_pipe tb_regs tb_sig tb_snoop tb_tag tb_txc" NPROC=2` |
+| Formal proofs, before | 1,147 s | 829 s | `make formal NPROC=2` |
+| Formal proofs, after | 512 s | 608 s | `make formal NPROC=2` |
+| Mutants, after (62 killed, m25 waived) | 2,014 s | 2,417 s | `make mutants NPROC=2`, with the unit testbenches above in the cache |
+
+The same unit testbenches took about 714 CPU s before, built one by one,
+with `tb_miss` at 234 s and `tb_pipe` at 217 s. The coverage builds of the
+top-level testbench did not change, so `make test COVERAGE=1` is expected
+near 1,587 CPU s of builds and 806 s of tests, about 40 CPU minutes, but it
+was not rerun whole. A `tb_miss` mutant took 25 to 67 s of wall time in the
+mutant run, where the cold build of `tb_miss` alone took 234 CPU s. m03
+first failed to build in that run, because the copy then left out the C header that `tb_regs` includes. It was rerun
+with the whole tree (`make mutants MUTANTS=m03 NPROC=2`) and killed. An
+earlier run of `.ci/run` on eight idle cores, before these changes, took
+48.6 minutes and 242 CPU minutes, with 1,567 s of wall time in `make
+mutants`. The steps above add up to about 90 CPU minutes before lint,
+elaboration and coverage, which took 49 s of wall time together in that run.
+A whole run of `.ci/run` has to confirm the total.
 
 Coverage of the top-level tests (`make coverage`): every one of the 122
 cover points in the RTL is hit in at least one build.
@@ -229,5 +252,7 @@ values.
   and fill traffic on the load's way is outside it.
 - The Icarus harness of `make gls` sends no write-back, grants only E and
   drives no fill error, irq or APB write.
-- `.ci/run` has not been timed whole since the testbench is built optimized,
-  so the aim of 40 minutes on eight cores is not shown.
+- `.ci/run` has not been timed whole on eight idle cores since the mutant
+  and unit testbench builds were changed, so the aims of 40 minutes and 160
+  CPU minutes are shown step by step only, with `NPROC=2` on a shared
+  machine.
