@@ -554,7 +554,7 @@ export formal_job
 
 FORMAL_TIMEOUT ?= 1200
 formal:
-	@for tool in sby yosys yosys-smtbmc yices-smt2 timeout xargs; do \
+	@for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla timeout xargs; do \
 	  command -v $$tool > /dev/null || { echo "formal: $$tool not found on PATH"; exit 1; }; \
 	done
 	@proofs="$(wildcard dv/formal/*.sby)"; \
