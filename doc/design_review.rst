@@ -341,7 +341,8 @@ that they reach each case in the in-order drain and in the queue.
        set and way or of an abort.
      - planned
      - ``drain_lookup_vs_invalidation``, ``victim_vs_queued_write``,
-       ``fill_vs_queued_entry``
+       ``fill_vs_queued_entry``, ``make model`` (``pipe-queue`` passes,
+       ``pipe-queue-d1-broken`` fails as expected)
    * - DR17
      - A plain full-row entry of an E line is queued when a SNP_INVAL
        reaches S1. S1 sees a clean line and decides on no data, while the
@@ -352,7 +353,8 @@ that they reach each case in the in-order drain and in the queue.
        as dirty, so data follows. Whether the write issues in the S1 cycle
        or is cancelled at S2, the data read after S3 is consistent.
      - planned
-     - ``drain_full_row_vs_inval``, ``snoop_vs_queued_write``
+     - ``drain_full_row_vs_inval``, ``snoop_vs_queued_write``, ``make
+       model`` (``pipe-queue-snoop-match-broken`` fails as expected)
    * - DR18
      - The row buffer holds row X. An entry A for bytes 0 to 7 and a
        younger entry B for bytes 8 to 15 of X both take the unmodified row
@@ -365,7 +367,8 @@ that they reach each case in the in-order drain and in the queue.
        written, and the macro is read when the row buffer no longer holds
        the row.
      - planned
-     - ``drain_row_buffer_pair``, ``drain_same_row_pair``
+     - ``drain_row_buffer_pair``, ``drain_same_row_pair``, ``make model``
+       (``pipe-queue-row-order-broken`` fails as expected)
 
 The reviewer also asked the specification of the queue to state three
 points: that a queued write in an abort cycle sets no W after the gang

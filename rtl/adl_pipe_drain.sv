@@ -215,12 +215,15 @@ module adl_pipe_drain
   assign dr_clean_line_o = d1_row[RowAddrWidth-1:RowSelWidth];
   assign dr_clean_way_o = d1_way;
 
-  // an entry turned away for a clean copy rests before its next pass
+  // An entry turned away for a clean copy or by a full miss unit rests before its
+  // next pass. Younger entries bound to installed fills must get the drain meanwhile,
+  // because COMP_ACK waits for them and the MSHRs are freed only after COMP_ACK.
   assign d1_release_o = d1_cancel | d1_needs_miss;
   assign d1_release_entry_o = d1_entry_q;
   assign d1_release_wait_o = d1_needs_miss & dr_miss_ready_i;
   assign d1_release_mshr_o = dr_miss_id_i;
-  assign d1_release_rest_o = d1_valid_q && !d1_kill && (d1_busy || d1_clean);
+  assign d1_release_rest_o = d1_valid_q && !d1_kill &&
+                             (d1_busy || d1_clean || (d1_needs_miss && !dr_miss_ready_i));
   assign d1_free = ~d1_valid_q | d1_to_d2 | d1_release_o;
 
   assign dr_d1_valid_o = d1_valid_q;
