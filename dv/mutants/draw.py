@@ -90,6 +90,24 @@ REGIONS = {
         "rtl/adl_miss_fill.sv:501-520",
         "rtl/adl_txc.sv:113-113",
     ),
+    "timing": (
+        # d1 state read of the drain
+        "rtl/adl_pipe_drain.sv:176-177",
+        # c1 state read and the tag line flop of the load pipe
+        "rtl/adl_pipe_load.sv:184-184",
+        "rtl/adl_pipe_load.sv:215-226",
+        # registered busy ways and busy flag of the snoop
+        "rtl/adl_snoop.sv:439-459",
+        # set unchanged gating and fill buffer state reads
+        "rtl/adl_miss_fill.sv:222-236",
+        "rtl/adl_miss_fill.sv:266-266",
+        "rtl/adl_miss_fill.sv:337-337",
+        "rtl/adl_miss_fill.sv:341-341",
+        "rtl/adl_miss_fill.sv:438-438",
+        "rtl/adl_miss_fill.sv:528-528",
+        # registered signature probe
+        "rtl/adl_sig.sv:55-73",
+    ),
 }
 
 # fixed operator list, in order
