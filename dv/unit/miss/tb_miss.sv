@@ -539,6 +539,8 @@ module tb_miss_bench
   bit                         marked_q2;
   bit                         hold_q1;
   bit                         active_q1;
+  logic       [SetWidth-1:0]  victim_set_q1;
+  bit                         stale_q1;
   bit                         abort_q1;
   bit                         snp_expect_valid;
   adl_fab_dat_t               snp_expect;
@@ -624,6 +626,8 @@ module tb_miss_bench
     marked_q2              = 1'b0;
     hold_q1                = 1'b0;
     active_q1              = 1'b0;
+    victim_set_q1          = '0;
+    stale_q1               = 1'b0;
     abort_q1               = 1'b0;
     snp_expect_valid       = 1'b0;
     tx_cmd                 = 0;
@@ -634,6 +638,7 @@ module tb_miss_bench
   function automatic void check_cycle();
     int used;
     int ovl;
+    bit stale;
     // loads presented this cycle are not yet counted by the unit
     used = loads_out - (fill_rsp_valid ? 1 : 0) - (ld_miss_valid ? 1 : 0);
     ovl  = overlays_out - ((fill_rsp_valid && (ld_info[fill_rsp.id].mask != '0)) ? 1 : 0) -
@@ -677,6 +682,7 @@ module tb_miss_bench
     if (capacity_abort && !expect_error_abort) begin
       if (!marked_q2) fail("capacity abort with no read- or write-set line");
       if (hold_q1) fail("capacity abort requested while victim choice was held");
+      if (stale_q1) fail("capacity abort requested on busy ways of another set");
     end
     if (capacity_abort && expect_error_abort) stat_error_aborts++;
     if (capacity_abort && (!active_q1 || abort_q1)) begin
@@ -716,6 +722,13 @@ module tb_miss_bench
       end
     end
     if (fill_data_req && fill_data_we && busy_drv[fill_data_way]) fail("write to a busy way");
+
+    // The driven busy ways answer the set of the previous cycle. While the flag is
+    // high, a new set must wait a cycle before a choice or a row write.
+    stale = busy_any_drv && (victim_set != victim_set_q1);
+    if (stale && dut.u_fill.rsv_valid_o) fail("victim chosen on busy ways of another set");
+    if (stale && fill_data_req && fill_data_we) fail("row written on busy ways of another set");
+
     // outside victim_set the data port only reads the line of a clean copy
     if (fill_data_req && (fill_data_row[DataMacroAddrWidth-1:RowSelWidth] != victim_set)) begin
       if (fill_data_we || !copy_at(
@@ -724,9 +737,11 @@ module tb_miss_bench
         fail("fill row outside victim_set");
       end
     end
-    hold_q1   = victim_hold;
-    active_q1 = tx_active;
-    abort_q1  = tx_abort;
+    hold_q1       = victim_hold;
+    active_q1     = tx_active;
+    victim_set_q1 = victim_set;
+    stale_q1      = stale;
+    abort_q1      = tx_abort;
   endfunction
 
   // home node receive side
