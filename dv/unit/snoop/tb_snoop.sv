@@ -262,6 +262,7 @@ module tb_snoop;
   bit                         sb_dat_seen        [NumIds];
   bit                         sb_starved         [NumIds];
   bit                         sb_line_src        [NumIds];
+  int                         sb_rows            [NumIds];
 
   int                         hn_credits;
   int                         outstanding;
@@ -281,6 +282,7 @@ module tb_snoop;
 
   // the busy ways of a cycle answer the victim set of the cycle before
   logic [SetWidth-1:0] busy_set_q = '0;
+  bit line_read_q1;
   int cov_sig_shared;
   int cov_d1_tx, cov_d2_tx, cov_d1_m_data, cov_gang_mask, cov_load_match;
   bit starved_prev, link_prev;
@@ -369,6 +371,7 @@ module tb_snoop;
       credits_since_link = 0;
       link_seen = 1'b0;
       for (int i = 0; i < NumIds; i++) sb_busy[i] = 1'b0;
+      line_read_q1 = 1'b0;
       for (int e = 0; e < WbEntries; e++) wb_valid[e] <= 1'b0;
       if (snp_credit || rsp_valid || snp_dat_valid || snp_data_req || snp_update_valid) begin
         fail("output active during reset");
@@ -424,6 +427,7 @@ module tb_snoop;
       sb_rsp_seen[id] = 1'b0;
       sb_dat_seen[id] = 1'b0;
       sb_starved[id]  = 1'b0;
+      sb_rows[id]     = 0;
       outstanding++;
       snoops_total++;
       if (outstanding > max_outstanding) max_outstanding = outstanding;
@@ -693,6 +697,29 @@ module tb_snoop;
           owner = 1'b1;
       end
       if (!owner) fail("data array read for no waiting snoop");
+    end
+
+    // The any flag answers the cycle before. It is high exactly when a snoop had decided
+    // in s1 to read its line and had rows of it left to read.
+    if (victim_busy_any != line_read_q1) begin
+      fail($sformatf("busy flag %0b, expected %0b", victim_busy_any, line_read_q1));
+    end
+    line_read_q1 = 1'b0;
+    for (int id = 0; id < NumIds; id++) begin
+      if (sb_busy[id] && sb_decided[id] && sb_data[id] && sb_line_src[id] &&
+          sb_rows[id] < RowsPerLine)
+        line_read_q1 = 1'b1;
+    end
+    if (snp_data_req) begin
+      int reader = -1;
+      for (int id = 0; id < NumIds; id++) begin
+        if (sb_busy[id] && sb_decided[id] && sb_data[id] && sb_line_src[id] &&
+            sb_way[id] == snp_data_way &&
+            sb_set[id] == snp_data_row[DataMacroAddrWidth-1:RowSelWidth] &&
+            sb_rows[id] < RowsPerLine && (reader < 0 || sb_accept[id] < sb_accept[reader]))
+          reader = id;
+      end
+      if (reader >= 0) sb_rows[reader]++;
     end
 
     // write-back entries held while a snoop still reads them
