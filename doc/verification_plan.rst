@@ -1298,7 +1298,7 @@ In the last whole run (``make mutants NPROC=2``, after ``make test-builds``
 of the eight unit testbenches), 1,264 compilations of 1,758 came from the
 cache.
 
-The table holds 63 rows. Six rows (m18, m19, m20, m22, m26 and m28) were
+The table holds 73 rows. Six rows (m18, m19, m20, m22, m26 and m28) were
 removed because their lines were rewritten for transactions. Rows m31 to
 m53 cover the transactional logic and were drawn unit by unit from
 ``adl_txc`` (6), ``adl_tag`` (6), ``adl_snoop`` (6), ``adl_sig`` (1) and
@@ -1307,9 +1307,30 @@ from named line ranges: the lines of ``adl_tag`` that set and clear R and W,
 the gang clear and gang invalidate in ``adl_txc``, the signature insert,
 probe and clear, the commit masking in ``adl_snoop`` and the capacity and
 error aborts in ``adl_miss_fill``. Those ranges hold only six control lines,
-so all six were drawn and ten datapath lines make up the rest. Every row
-names a unit testbench except m10, so the table needs no top-level build
-beyond that one.
+so all six were drawn and ten datapath lines make up the rest. Rows m70 to
+m79 were drawn with ``draw.py --regions timing --count 10`` from the lines
+added or changed by the registered crossings and the set-indexed line state
+ports. These are the reads of that state in the drain, the load pipe and the
+fill buffers, the tag line flop of the load pipe, the registered busy ways and
+busy flag of ``adl_snoop``, the set-unchanged gating in ``adl_miss_fill`` and
+the registered signature probe. The ranges hold three control lines, so all
+three were drawn with seven datapath lines. The read-port muxes of
+``adl_tag``, the set flops of the drain, the ungated tag request of the load
+pipe and the registered event pulses of ``adl_regs`` carry none of the
+operators of ``draw.py``, so they cannot be drawn and have no row.
+
+Two of these rows survived their first run. m76 inverts the set comparison of
+the set-unchanged gating and was missed because ``tb_miss`` drives its busy
+ways without a set. The miss testbench now takes the driven busy ways as the
+answer for the ``victim_set`` of the previous cycle, and fails a choice, a row
+write or a capacity request in a cycle whose set changed while the busy flag
+was high. m77 raises the busy flag for every snoop in S1. The snoop testbench
+now counts the rows read for each snoop and compares the busy flag with the
+line reads its scoreboard held in the previous cycle. Both rows were killed on
+the next run.
+
+Every row names a unit testbench except m10, so the table needs no top-level
+build beyond that one.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -1324,6 +1345,9 @@ beyond that one.
    * - m54 to m69 (16 rows)
      - ``tb_tag``, ``tb_txc``, ``tb_snoop``, ``tb_sig``, ``tb_miss``
      - 16 killed
+   * - m70 to m79 (10 rows)
+     - ``tb_pipe``, ``tb_snoop``, ``tb_sig``, ``tb_miss``
+     - 10 killed (m76 and m77 after the checks above)
 
 Gate-level run
 --------------
