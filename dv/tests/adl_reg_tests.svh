@@ -664,11 +664,11 @@ task automatic test_regs_under_traffic();
   wait_idle();
   stop = 1'b1;
   read_at(RegLoads, value, at);
-  if (64'(value) != count_accepted(1'b0, clear_at, at)) fail($sformatf("LOADS reads %0d after the traffic, expected %0d",
-                                                                        value, count_accepted(1'b0, clear_at, at)));
+  if (64'(value) != count_accepted(1'b0, clear_at - 1, at)) fail($sformatf("LOADS reads %0d after the traffic, expected %0d",
+                                                                            value, count_accepted(1'b0, clear_at - 1, at)));
   read_at(RegStores, value, at);
-  if (64'(value) != count_accepted(1'b1, clear_at, at)) fail($sformatf("STORES reads %0d after the traffic, expected %0d",
-                                                                        value, count_accepted(1'b1, clear_at, at)));
+  if (64'(value) != count_accepted(1'b1, clear_at - 1, at)) fail($sformatf("STORES reads %0d after the traffic, expected %0d",
+                                                                            value, count_accepted(1'b1, clear_at - 1, at)));
   low = 0;
   high = 0;
   foreach (error_fills[i]) begin
