@@ -282,6 +282,21 @@ A code review of the complete block, both builds, found the cases below.
        concurrent assertions on every line in every top-level test.
      - built
      - ``make formal`` (``single_writer``), every top-level test
+   * - 4
+     - Every MSHR is busy, and both fill buffers hold installed E fills
+       whose COMP_ACK waits for the stores bound to them. An older store of
+       an S line needs an MSHR for its RD_UNIQUE, is turned away in D1 and
+       is picked again every few cycles, always ahead of the younger bound
+       stores. No fill buffer frees, so no MSHR frees (``random_plain``
+       seed 5 in the coverage build, a home-node transaction stuck for
+       5,000 cycles).
+     - hang
+     - An entry turned away by the miss unit rests for seven cycles, like
+       an entry turned away for a clean copy, so the bound stores drain,
+       COMP_ACK leaves and the MSHRs free.
+     - built
+     - ``random_plain`` (seed 5, both builds, coverage build); no directed
+       test yet
 
 Review of the drain-queue and timing revision
 =============================================

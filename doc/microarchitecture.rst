@@ -261,7 +261,11 @@ can still turn it E.
 
 An entry cancelled by either rule rests for seven cycles before it can be
 picked again, so it passes D1 at most once in ten cycles and leaves the drain
-pipeline to the other entries meanwhile. Resting delays an entry but never
+pipeline to the other entries meanwhile. An entry whose miss ``adl_miss``
+turns away in D1 (every MSHR busy) rests the same way. Without that rest, an
+older entry of an S line would be picked again every few cycles ahead of
+younger entries bound to installed E fills, whose COMP_ACK waits for them,
+and the MSHRs that the older entry waits for are freed only after COMP_ACK. Resting delays an entry but never
 keeps it from draining, so a ``CtrlFence`` or ``CtrlCommit`` still empties the
 buffer once the WB_ACK has arrived.
 

@@ -192,14 +192,18 @@ setup slack. The worst path crosses nine unit boundaries in one cycle. Hold slac
 is at least +35.3 ps in both builds.
 
 `make formal` proves the snoop response bound, the MSHR fill accounting, tag
-uniqueness, the drain-busy equivalence and the transaction controller's
-properties unbounded. The miss unit's progress is bounded to depth 28. The
-single-writer proof runs on the whole block in its smallest configuration
-and is bounded to depth 16 on both builds, where a line first reaches E at
-step 15, and the same rules run as assertions on every line in every
-top-level test. `make mutants` runs 63 deliberate one-line RTL faults: 62
-are killed and one (m25) is waived as equivalent, with its proof in
-`make formal`.
+uniqueness and the set-indexed state reads, the drain-busy equivalence and
+the transaction controller's properties unbounded. The miss unit's progress
+is bounded to depth 28. The single-writer proof runs on the whole block in
+its smallest configuration, from reset or from a watched set whose legal line
+state the solver picks during reset, and is bounded to depth 12 on both
+builds. Its cover task reaches a snoop downgrade of an M line with data at
+step 9, a line going M at step 10, a snoop meeting a WR_BACK before its
+WB_ACK at step 13 and the data beat of a dirty victim's WR_BACK at step 16,
+so the two write-back cases lie beyond the proven depth. The same rules run
+in every top-level test, in a checker bound to `adl_l1`. `make mutants` runs
+73 deliberate one-line RTL faults: 72 are killed and one (m25) is waived as
+equivalent, with its proof in `make formal`.
 
 Protocol models (`make model MODEL_THREADS=2`, outside CI; the last row with
 `MODEL_TIMEOUT=3600 MODEL_CONFIGS=tx-full`). What each run checks and leaves
@@ -213,6 +217,9 @@ out is in the protocol model chapter.
 | Pipelines, cycle by cycle | 293,339 | no error |
 | Transactions, two lines, both caches in transactions, with liveness | 5,891,625 | no error (944 s) |
 | Transactions and pipelines as first specified, progress with a lost WB_ACK | | fail as expected |
+| Pipelines with the drain queue, plain stores, victims and SNP_SHARED | 547,478 | no error (103 s) |
+| Pipelines with the drain queue, transactions | 1,272,358 | no error (221 s) |
+| Drain queue without the same-row order, the S1 match or the D1 events | | each fails as expected |
 
 Gate-level run (`make gls`, outside CI), on netlists of `make synth` from
 the RTL with the reset of the REQ and DAT out payload registers. In Icarus,
