@@ -282,6 +282,30 @@ A code review of the complete block, both builds, found the cases below.
        concurrent assertions on every line in every top-level test.
      - built
      - ``make formal`` (``single_writer``), every top-level test
+   * - 3
+     - Synthesized unit by unit with port budgets, one path runs in a single
+       cycle from the fill unit's victim choice through the snoop unit's busy
+       ways, the load pipe, the data-macro arbitration and the drain to the
+       tag-macro enables and the register counters, across nine unit
+       boundaries, and misses 2,500 ps by 916.5 ps (adl-base) and 906.5 ps
+       (adl-sig). ``adl_tag`` exported the state of every line (2,048 bits)
+       and the pseudo-LRU bits (448 bits), and as a block it failed global
+       routing on congestion at 40% utilization.
+     - timing (layout)
+     - ``adl_tag`` serves line state through set-indexed read ports, and no
+       port carries the whole array. The load reads tag copy 0 whenever it
+       is in C0, the register counters count registered pulses, the snoop
+       unit's busy ways come from flops, and the signature is probed with
+       the snoop's accept and answers from flops. The data-way reservations
+       registered one cycle ahead, the drain's write grant and the victim
+       invalidation and choice from flops are not built, so the chain is
+       only partly cut: 705.6 ps (adl-base) and 598.4 ps (adl-sig) are still
+       missing, and ``adl_tag`` grew to 50,381 cells.
+     - partly built
+     - ``make synth`` (crossing table). ``adl_tag`` as a block finished
+       global routing with no overflow at 40% utilization, its detailed
+       routing was not finished. ``adl_sig`` as a block routed with no DRC
+       violation.
    * - 4
      - Every MSHR is busy, and both fill buffers hold installed E fills
        whose COMP_ACK waits for the stores bound to them. An older store of

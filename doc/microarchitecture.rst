@@ -599,13 +599,13 @@ hardened instead.
    * - ``adl_tag``
      - ``u_tag``
      - both, shared
-     - 28,825
+     - 50,381
      - 2,765
    * - ``adl_pipe``
      - ``u_pipe``
      - both, shared
-     - 24,664
-     - 2,359
+     - 18,886
+     - 2,409
    * - ``adl_data``
      - ``u_data``
      - both, shared
@@ -614,31 +614,35 @@ hardened instead.
    * - ``adl_miss_wb``
      - ``u_miss.u_wb``
      - both, shared
-     - 12,557
+     - 12,491
      - 2,264
    * - ``adl_miss_fill``
      - ``u_miss.u_fill``
      - one per build
-     - 19,589
-     - 1,086
+     - 8,636
+     - 1,092
    * - ``adl_snoop``
      - ``u_snoop``
      - one per build
-     - 18,665
-     - 2,285
+     - 14,317
+     - 2,294
    * - ``adl_sig``
      - ``gen_sig.u_sig``
      - adl-sig only
-     - 11,918
-     - 2,048
+     - 11,853
+     - 2,052
 
 Cells and flops are those of the hierarchical synthesis of ``make synth``,
 with the SRAM macros left out, for adl-base and for ``adl_sig`` from
-adl-sig. The top keeps 25,764 cells in adl-base. Synthesis of units apart
-gives 13 to 14% more cells than synthesis of the whole design, because logic
+adl-sig. The top keeps 26,124 cells in adl-base. Synthesis of units apart
+gives about 10% more cells than synthesis of the whole design, because logic
 is no longer merged across unit ports, and it misses the clock before layout
-by 916.5 ps in adl-base and 906.5 ps in adl-sig at the slow corner, where
-the whole design meets it.
+by 705.6 ps in adl-base and 598.4 ps in adl-sig at the slow corner, where
+the whole design meets it. ``adl_tag`` is above the 40,000 cells a block
+should have, because the multiplexers of its set-indexed state reads (four
+read ports of one set and one per fill buffer) now sit inside it. They were
+spread over the consumers while the whole array left the unit, which
+congested its routing.
 
 Blocks route on M2 to M5, and their M5 power stripes are their supply pins.
 The top routes on M2 to M7 around and across the blocks, and its M6 stripes

@@ -139,8 +139,8 @@ cover points in the RTL is hit in at least one build.
 
 | Build | Lines | Branches |
 | --- | --- | --- |
-| adl-base | 1,984 of 2,010 (98.7%) | 874 of 884 (98.9%) |
-| adl-sig | 2,011 of 2,034 (98.9%) | 886 of 894 (99.1%) |
+| adl-base | 1,945 of 1,966 (98.9%) | 847 of 856 (98.9%) |
+| adl-sig | 1,980 of 1,998 (99.1%) | 863 of 870 (99.2%) |
 
 ## Measured results
 
@@ -155,41 +155,45 @@ cover points in the RTL is hit in at least one build.
 | Commit after drain, write sets of 1 to 64 lines | 2 cycles | 2 cycles | `make test` |
 | Conflicting snoop to abort report | at most 4 cycles | 3 cycles | `make test` |
 | Conflicting snoop to SNP_RSP | at most 8 cycles | 3 cycles | `make test` |
-| Data-macro enables per access, random transactional mix | at most 1.3 | 1.16 (tag enables 1.06) | `make test` |
-| Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.6% | `make test` |
+| Data-macro enables per access, random transactional mix | at most 1.3 | 1.17 (tag enables 1.07) | `make test` |
+| Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.4% | `make test` |
 | Signature false positives, 1,000 snoops to unread lines after 208 R-line evictions | reported | 1.3% (estimate 1.24%) | `make test` |
-| Lines and branches covered, each build | at least 90% | 98.7% and 98.9% (adl-base), 98.9% and 99.1% (adl-sig) | `make coverage` |
-| Clock, both builds, before placement | 400 MHz | met by the whole design, missed unit by unit by 916.5 ps (adl-base) and 906.5 ps (adl-sig), see below | `make synth` |
-| Clock, both builds, after layout | 400 MHz | not met, no block finished layout | `make pnr` |
+| Lines and branches covered, each build | at least 90% | 98.9% and 98.9% (adl-base), 99.1% and 99.2% (adl-sig) | `make coverage` |
+| Clock, both builds, before placement | 400 MHz | met by the whole design, missed unit by unit by 705.6 ps (adl-base) and 598.4 ps (adl-sig), see below | `make synth` |
+| Clock, both builds, after layout | 400 MHz | not met, no top laid out; `adl_sig` as a block -168.3 ps setup at the slow corner | `make pnr` |
 
 Synthesis (`make synth NUM_CORES=2`, before placement, data pins only, ideal
-clock). The flow reads the 2,500 ps period from the SDC and passes it to ABC
-as the delay target. The same run checks that no output port is reached from
-an input port through logic alone (no path found in either build).
+clock), run on the RTL before the rest of a turned-away drain miss, which
+adds one term to the drain's release. The flow reads the 2,500 ps period
+from the SDC. The same run checks that no output port is reached from an
+input port through logic alone (no path found in either build).
 
 | Build | Cells | Flops | Macros | Setup WNS, slow corner | Hold WNS, slow corner | Setup WNS, fast corner | Hold WNS, fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| adl-base | 127,270 | 13,820 | 10 | +577.4 ps | +35.3 ps | +1323.5 ps | +21.1 ps |
-| adl-sig | 140,768 | 15,868 | 10 | +595.0 ps | +35.3 ps | +1328.4 ps | +22.3 ps |
+| adl-base | 131,979 | 13,901 | 10 | +745.7 ps | +35.3 ps | +1399.8 ps | +20.1 ps |
+| adl-sig | 143,406 | 15,953 | 10 | +561.6 ps | +35.3 ps | +1316.1 ps | +29.0 ps |
 
-`make synth` also synthesizes the design unit by unit and prints cells and
-flops per unit. Both builds are above the 40,000 cells at which layout runs
-whole, so `make pnr` hardens seven units as blocks (`adl_tag`, `adl_pipe`,
-`adl_data` and `adl_miss_wb` once for both builds, `adl_miss_fill` and
-`adl_snoop` per build, `adl_sig` for adl-sig) and lays out `adl_l1` with them
-as macros. Each block gets port delays from the paths of the unit-by-unit
-synthesis (Microarchitecture, section Layout). No block and no top has
-finished layout.
+`make synth` also synthesizes the design unit by unit, prints cells and
+flops per unit, times the units together at the slow corner and prints the
+worst setup and hold path of every crossing between blocks, with the units
+each path runs through. It fails when a crossing keeps less than 300 ps of
+setup slack or any path misses the clock (Microarchitecture, section Port
+budgets). Unit by unit the design misses 400 MHz by 705.6 ps in adl-base
+and 598.4 ps in adl-sig (916.5 ps and 906.5 ps before the set-indexed state
+ports and the registered crossings), and 19 of 37 crossings in adl-base and
+19 of 40 in adl-sig keep less than 300 ps of setup slack, so `make synth`
+fails. The worst path runs from a fill buffer's state read through the
+victim invalidation, the load's data request, the drain's write and read
+grants and the drain's tag request. Hold slack is at least +35.3 ps in both
+builds.
 
-The unit-by-unit synthesis is also timed on its own at the slow corner, and
-`make synth` prints the worst setup and hold path of every crossing between
-blocks, with the units each path runs through. The target fails when a
-crossing keeps less than 300 ps of setup slack or any path misses the clock
-(Microarchitecture, section Port budgets). In the same run, the design misses
-400 MHz unit by unit by 916.5 ps in adl-base and 906.5 ps in adl-sig, and 24
-of 36 crossings in adl-base and 25 of 40 in adl-sig keep less than 300 ps of
-setup slack. The worst path crosses nine unit boundaries in one cycle. Hold slack
-is at least +35.3 ps in both builds.
+Both builds are above the 40,000 cells at which layout runs whole, so `make
+pnr` hardens seven units as blocks (`adl_tag`, `adl_pipe`, `adl_data` and
+`adl_miss_wb` once for both builds, `adl_miss_fill` and `adl_snoop` per
+build, `adl_sig` for adl-sig) and lays out `adl_l1` with them as macros.
+Each block gets port delays from the paths of the unit-by-unit synthesis
+(Microarchitecture, section Layout). No top has finished layout (see the
+known issues for the blocks).
 
 `make formal` proves the snoop response bound, the MSHR fill accounting, tag
 uniqueness and the set-indexed state reads, the drain-busy equivalence and
@@ -237,38 +241,44 @@ Verilator, which shows function but no unknown values.
 ## Known issues
 
 - The random hit stream misses the hit throughput target: 0.74 loads and
-  0.86 stores per cycle against 1 + 1 (`make test`). Random rows make loads
-  and drains collide on one way's single-port macro. A way-tagged drain
-  queue reached 0.96 + 0.90, still short because a partial store needs a row
-  read and a row write and the queue issued one of each per cycle. It was
-  not kept, because `load_replay_younger_store` no longer reached its replay
-  case and `reset_mid_traffic` lost a setup condition under it.
-- Layout (`make pnr`) has not finished for any block or top, so the clock
-  after layout is not met. Synthesized unit by unit, the design misses
-  400 MHz by 916.5 ps (adl-base) and 906.5 ps (adl-sig) before placement
-  (`make synth`). The path runs in one cycle from the fill unit's victim
-  choice through the snoop unit's busy ways, the load pipe, the data-macro
-  arbitration and the drain to the tag enables and the register counters.
-  `adl_tag` after clock-tree synthesis had a setup WNS of -465.8 ps and
-  failed global routing with congestion at 40% utilization, because the
-  2,048-bit line-state and 448-bit LRU buses leave it with thousands of
-  ports. `adl_miss_wb` reached detailed routing at -219.0 ps setup WNS after
-  clock-tree synthesis and was stopped there. The fix is in the RTL: register
-  the enable counts in `adl_regs`, the busy ways and the victim
-  invalidation, split the drain's write grant from its read request, and
-  read line state through set-indexed ports of `adl_tag`.
-- The single-writer proof is bounded to depth 16. At that depth the solver
-  reaches a line in E but not M, owner data, a snoop downgrade or a
-  write-back, which only the simulation assertions check.
-  After the payload registers took a reset, abc spent over ten minutes on
-  step 15 of the adl-base task in the last local run. That task now runs
-  yices beside abc, and the pair has not been timed.
+  0.86 stores per cycle against 1 + 1 (`make test`, `random_hit_stream`).
+  Random rows make loads and drains collide on one way's single-port macro.
+  The drain queue of the microarchitecture's plan is not built yet. Its
+  review cases have top-level tests, which pass on the in-order drain, and
+  its cycle-by-cycle model passes (`make model`).
+- Unit by unit the design misses 400 MHz before placement (`make synth`,
+  figures above). The load and drain grants still return from `adl_data`
+  in the cycle they are asked for, the data-way reservations are not yet
+  registered one cycle ahead, and the drain's write grant, the victim
+  invalidation and the victim choice still reach other units in the cycle
+  they are made. The microarchitecture chapter, section Crossings, lists
+  every path that still crosses two unit boundaries.
+- Layout (`make pnr`) has not finished for a whole build, so the clock after
+  layout is not met. As a block, `adl_sig` routed with no DRC violation and
+  met hold, and missed setup at the slow corner by 168.3 ps on its probe
+  path, which has since been registered. `adl_tag` with set-indexed state
+  ports finished global routing with no overflow at 40% utilization (it
+  failed on congestion with the whole-array ports), at -457.5 ps setup
+  slack after clock-tree synthesis on ports whose budgets come from the
+  failing unit-by-unit paths. Its detailed routing was stopped in the first
+  iteration (16,142 violations at 60%, 14.8 GB) to leave the machine to
+  the test run. Both runs were the block step of `make pnr`, run alone on
+  budgets of the unit-by-unit synthesis. Block port budgets are meaningful
+  only once the unit-by-unit synthesis meets the clock. `adl_tag` has grown
+  to 50,381 cells with its set-indexed read multiplexers, above the 40,000
+  cells a block should have.
+- The single-writer proof is bounded to depth 12 from a warm watched set.
+  Its covers of a dirty victim's WR_BACK (step 16) and of a snoop meeting
+  that write-back (step 13) lie beyond the proven depth, which simulation
+  checks in every top-level test.
 - The miss unit's progress proof is bounded (depth 28), not unbounded.
+- The deadlock of a drain miss turned away by a full miss unit (review of
+  the closure work, row 4) was found by `random_plain` seed 5 in the
+  coverage build and is fixed. No directed test reaches it yet.
 - Loads waiting for a fill are answered from the load-wait pool lowest index
   first, not oldest first.
 - The load replay bound of 5 cycles holds under drain pressure only. Snoop
   and fill traffic on the load's way is outside it.
-- `.ci/run` has not been timed whole on eight idle cores since the mutant
-  and unit testbench builds were changed, so the aims of 40 minutes and 160
-  CPU minutes are shown step by step only, with `NPROC=2` on a shared
-  machine.
+- The gate-level run used netlists of the RTL before the set-indexed state
+  ports and the registered crossings. It has not been repeated on the
+  current RTL.
