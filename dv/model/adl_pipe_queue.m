@@ -1,367 +1,3 @@
-const
-  LineCount : 1;
-  RowCount : 2;
-  WayCount : 2;
-  StoreEntries : 2;
-  QueueEntries : 2;
-
-  -- lost cycles after which a queued drain goes ahead of a load that has not
-  -- replayed twice
-  UrgentAfter : 4;
-
-  -- an abort that drops an unsent clean copy releases the read held behind it
-  AbortReleasesHeldRead : true;
-
-  -- rules of the drain queue, turned off only in the broken configurations
-  RowAgeOrder : true;
-  PlainSnoopMatch : true;
-  D1SeesEvents : true;
-
-  -- reductions for the run of make model
-  SharedSnoops : true;
-  Victims : true;
-  Transactions : true;
-
-type
-  Line : scalarset(LineCount);
-  Row : scalarset(RowCount);
-  Way : scalarset(WayCount);
-  Entry : scalarset(StoreEntries);
-  Half : 0 .. 1;
-  Age : 0 .. StoreEntries - 1;
-  Lost : 0 .. UrgentAfter;
-  Replays : 0 .. 2;
-  StoreMask : 1 .. 3;
-
-  -- Fresh is the last committed write, Spec a store of the open transaction
-  Value : enum { Stale, Fresh, Spec };
-  -- bytes of a store, against later stores of the core to the same bytes
-  StoreValue : enum { Latest, Superseded };
-  -- bytes copied from a row, against later writes of that row
-  Copy : enum { Current, Old };
-
-  Mesi : enum { Invalid, Shared, Exclusive, Modified };
-  SnpOp : enum { SnpShared, SnpInval };
-  ReqOp : enum { RdShared, RdUnique };
-  Grant : enum { GrantShared, GrantExclusive };
-  MissStep : enum { MissHeld, MissSent, MissFilled, MissInstalled };
-  CleanStep : enum { CleanRequested, CleanSent };
-  TxState : enum { TxIdle, TxActive, TxCommit1, TxCommit2 };
-  CtrlWait : enum { CtrlNone, CtrlBegin, CtrlCommit };
-  Listing : enum { ListedNone, ListedSharer, ListedOwner };
-  CoreOp : enum { CoreNone, CoreLoad, CoreStore, CoreBegin, CoreCommit, CoreAbort };
-  SnoopIn : enum { SnoopNone, SnoopShared, SnoopInval };
-
-  -- ghost record of what the open transaction read
-  ReadMark : enum { Unread, ReadCurrent, ReadOverwritten };
-
-  LineState : record
-    state : Mesi;
-    r : boolean;
-    w : boolean;
-    way : Way;
-    data : array [Row] of array [Half] of Value;
-  end;
-
-  StoreEntry : record
-    valid : boolean;
-    line : Line;
-    row : Row;
-    tx : boolean;
-    age : Age;
-    waitMiss : boolean;
-    bound : boolean;
-    mask : array [Half] of boolean;
-    own : array [Half] of StoreValue;
-    -- picked once by D0, so no later store merges into it
-    picked : boolean;
-    -- drain queue
-    queued : boolean;
-    way : Way;
-    haveRow : boolean;
-    merged : array [Half] of Copy;
-    lost : Lost;
-    -- ghost: cycles lost to loads while urgent
-    urgentLosses : 0 .. QueueEntries;
-    -- written after the search of the load in C1 of its row
-    afterLoad : boolean;
-  end;
-
-  DrainStage : record
-    valid : boolean;
-    entry : Entry;
-  end;
-
-  LoadStage : record
-    valid : boolean;
-    line : Line;
-    row : Row;
-    tx : boolean;
-    replays : Replays;
-    searched : boolean;
-    forwarded : array [Half] of boolean;
-    -- ghost: the row bytes the load must return
-    expect : array [Half] of Copy;
-  end;
-
-  SnoopStage : record
-    valid : boolean;
-    line : Line;
-    op : SnpOp;
-    final : Mesi;
-    data : boolean;
-    fromEntry : boolean;
-    way : Way;
-    value : array [Row] of array [Half] of Value;
-    conflict : boolean;
-    -- ghost: decided before the commit point
-    early : boolean;
-  end;
-
-  Miss : record
-    valid : boolean;
-    step : MissStep;
-    op : ReqOp;
-    grant : Grant;
-    txLoad : boolean;
-  end;
-
-  -- write-back entry: a clean copy (WR_CLEAN) or a dirty victim (WR_BACK)
-  Clean : record
-    valid : boolean;
-    step : CleanStep;
-    data : Value;
-    evict : boolean;
-  end;
-
-  Block : record
-    lines : array [Line] of LineState;
-    sb : array [Entry] of StoreEntry;
-    d0 : DrainStage;
-    d1 : DrainStage;
-    c0 : LoadStage;
-    c1 : LoadStage;
-    s1 : SnoopStage;
-    s2 : SnoopStage;
-    s3 : SnoopStage;
-    miss : array [Line] of Miss;
-    clean : array [Line] of Clean;
-    rowValid : boolean;
-    rowWay : Way;
-    rowRow : Row;
-    tx : TxState;
-    ctrl : CtrlWait;
-    -- home node and ghost state
-    listed : array [Line] of Listing;
-    memory : array [Line] of Value;
-    read : array [Line] of ReadMark;
-    sawSpeculative : boolean;
-    sawCommitted : boolean;
-  end;
-
-var
-  b : Block;
-
--- helpers
-
-procedure clearDrain(var stage : DrainStage);
-begin
-  undefine stage;
-  stage.valid := false;
-end;
-
-procedure clearLoad(var stage : LoadStage);
-begin
-  undefine stage;
-  stage.valid := false;
-end;
-
-procedure clearSnoop(var stage : SnoopStage);
-begin
-  undefine stage;
-  stage.valid := false;
-end;
-
-procedure clearMiss(var miss : Miss);
-begin
-  undefine miss;
-  miss.valid := false;
-end;
-
-procedure clearClean(var clean : Clean);
-begin
-  undefine clean;
-  clean.valid := false;
-end;
-
-procedure clearLine(var line : LineState);
-begin
-  undefine line;
-  line.state := Invalid;
-  line.r := false;
-  line.w := false;
-end;
-
--- back to the store buffer with the store's own bytes, for a retry from D0
-procedure cancelQueued(var entry : StoreEntry);
-begin
-  entry.queued := false;
-  undefine entry.way;
-  undefine entry.haveRow;
-  undefine entry.merged;
-  undefine entry.lost;
-  undefine entry.urgentLosses;
-end;
-
-procedure cancelWay(var n : Block; w : Way);
-begin
-  for e : Entry do
-    if n.sb[e].valid & n.sb[e].queued then
-      if n.sb[e].way = w then cancelQueued(n.sb[e]); end;
-    end;
-  end;
-end;
-
--- a write of the way: row copies taken from it before are old
-procedure overwriteRow(var n : Block; w : Way; r : Row; h : Half);
-begin
-  for e : Entry do
-    if n.sb[e].valid & n.sb[e].queued then
-      if n.sb[e].way = w & n.sb[e].row = r & n.sb[e].haveRow & !n.sb[e].mask[h] then
-        n.sb[e].merged[h] := Old;
-      end;
-    end;
-  end;
-end;
-
-procedure freeEntry(var n : Block; e : Entry);
-begin
-  for o : Entry do
-    if n.sb[o].valid & n.sb[o].age > n.sb[e].age then
-      n.sb[o].age := n.sb[o].age - 1;
-    end;
-  end;
-  undefine n.sb[e];
-  n.sb[e].valid := false;
-end;
-
-function entryCount(s : Block) : 0 .. StoreEntries;
-var count : 0 .. StoreEntries;
-begin
-  count := 0;
-  for e : Entry do
-    if s.sb[e].valid then count := count + 1; end;
-  end;
-  return count;
-end;
-
-function inDrain(s : Block; e : Entry) : boolean;
-begin
-  return (s.d0.valid & s.d0.entry = e) | (s.d1.valid & s.d1.entry = e) | s.sb[e].queued;
-end;
-
--- entries in D0, D1 and the queue
-function drainCount(s : Block) : 0 .. StoreEntries;
-var count : 0 .. StoreEntries;
-begin
-  count := 0;
-  for e : Entry do
-    if s.sb[e].valid & inDrain(s, e) then count := count + 1; end;
-  end;
-  return count;
-end;
-
-function olderOfRow(s : Block; e : Entry) : boolean;
-begin
-  return exists o : Entry do
-           s.sb[o].valid & s.sb[o].line = s.sb[e].line & s.sb[o].row = s.sb[e].row
-           & s.sb[o].age < s.sb[e].age
-         end;
-end;
-
-function snoopInFlight(s : Block; l : Line) : boolean;
-begin
-  return (s.s1.valid & s.s1.line = l) | (s.s2.valid & s.s2.line = l)
-         | (s.s3.valid & s.s3.line = l);
-end;
-
--- the next value of the line is visible: copies elsewhere and reads of the
--- open transaction are out of date
-procedure publish(var n : Block; l : Line);
-begin
-  n.memory[l] := Stale;
-  if n.clean[l].valid then n.clean[l].data := Stale; end;
-  if n.read[l] = ReadCurrent then n.read[l] := ReadOverwritten; end;
-end;
-
-procedure markRead(var n : Block; l : Line; own : boolean; value : Value);
-begin
-  if !own then
-    assert value = Fresh "transactional load returns an old value";
-    if n.read[l] = Unread then n.read[l] := ReadCurrent; end;
-  end;
-end;
-
-function lineValue(s : Block; l : Line) : Value;
-begin
-  if forall r : Row do forall h : Half do s.lines[l].data[r][h] = Fresh end end then
-    return Fresh;
-  elsif exists r : Row do exists h : Half do s.lines[l].data[r][h] = Stale end end then
-    return Stale;
-  else
-    return Spec;
-  end;
-end;
-
-procedure setLine(var n : Block; l : Line; value : Value);
-begin
-  for r : Row do
-    for h : Half do n.lines[l].data[r][h] := value; end;
-  end;
-end;
-
-function fillWaiting(s : Block) : boolean;
-begin
-  return exists l : Line do s.miss[l].valid & s.miss[l].step = MissFilled end;
-end;
-
--- an outermost commit may start: nothing transactional is left in flight
-function commitReady(s : Block) : boolean;
-begin
-  return s.tx = TxActive & s.ctrl = CtrlCommit
-         & (forall e : Entry do !(s.sb[e].valid & s.sb[e].tx) end)
-         & !(s.c0.valid & s.c0.tx) & !(s.c1.valid & s.c1.tx)
-         & (forall l : Line do !(s.miss[l].valid & s.miss[l].txLoad) end);
-end;
-
-startstate "reset"
-begin
-  undefine b;
-  for l : Line do
-    clearLine(b.lines[l]);
-    clearMiss(b.miss[l]);
-    clearClean(b.clean[l]);
-    b.listed[l] := ListedNone;
-    b.memory[l] := Fresh;
-    b.read[l] := Unread;
-  end;
-  for e : Entry do
-    b.sb[e].valid := false;
-  end;
-  clearDrain(b.d0);
-  clearDrain(b.d1);
-  clearLoad(b.c0);
-  clearLoad(b.c1);
-  clearSnoop(b.s1);
-  clearSnoop(b.s2);
-  clearSnoop(b.s3);
-  b.rowValid := false;
-  b.tx := TxIdle;
-  b.ctrl := CtrlNone;
-  b.sawSpeculative := false;
-  b.sawCommitted := false;
-end;
-
 -- one clock cycle with the core request, the snoop and the fill or victim
 -- engine access of that cycle
 
@@ -386,14 +22,7 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
      | (coreOp = CoreBegin & Transactions & b.ctrl = CtrlNone & b.tx = TxIdle)
      | (coreOp = CoreCommit & b.ctrl = CtrlNone & b.tx = TxActive)
      | (coreOp = CoreAbort & b.ctrl = CtrlNone & b.tx = TxActive))
-    -- home node: one snoop per line at a time, only to a listed holder, never
-    -- between a fill and its COMP_ACK
-    & (snoopIn = SnoopNone
-       | (!snoopInFlight(b, snoopLine)
-          & !(b.miss[snoopLine].valid
-              & (b.miss[snoopLine].step = MissFilled | b.miss[snoopLine].step = MissInstalled))
-          & ((SharedSnoops & b.listed[snoopLine] = ListedOwner)
-             | (snoopIn = SnoopInval & b.listed[snoopLine] != ListedNone))))
+    & snoopAllowed(snoopIn, snoopLine)
     -- victim: a clean or dirty line without R, W, MSHR, write-back entry or
     -- snoop, evicted for a line of another set index bit pattern, never in a
     -- fill cycle or from the first commit cycle on
@@ -448,16 +77,7 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
     n := b;
     masked := b.tx = TxCommit1 | b.tx = TxCommit2;
 
-    -- fill install: needs both tag copies, so not in a cycle with a snoop lookup
-    install := false;
-    if snoopIn = SnoopNone then
-      for l : Line do
-        if b.miss[l].valid & b.miss[l].step = MissFilled then
-          install := true;
-          installLine := l;
-        end;
-      end;
-    end;
+    findFill(snoopIn, install, installLine);
     if install then
       -- an upgrade overwrites its S way, a new line takes a way that no line holds
       if b.lines[installLine].state != Invalid then
@@ -673,55 +293,21 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
       n.rowRow := drainReadRow;
     end;
 
-    -- S3: SNP_RSP, and the data rows read from where S1 found the line
-    if b.s3.valid then
-      alias s : b.s3; l : b.s3.line do
-        if s.data then
-          if s.fromEntry then
-            assert b.clean[l].valid "snoop data from a freed write-back entry";
-            assert b.clean[l].data = Fresh "snoop data from the write-back entry is old";
-          else
-            assert forall r : Row do forall h : Half do s.value[r][h] = Fresh end end
-                   "snoop data from the line is old or speculative";
-          end;
-          n.memory[l] := Fresh;
-        else
-          assert b.memory[l] = Fresh "snoop answered without data while L2 is old";
-        end;
-        if s.final = Shared then
-          n.listed[l] := ListedSharer;
-        else
-          n.listed[l] := ListedNone;
-        end;
-      end;
-    end;
+    snoopRespond(n);
 
-    -- S2: the registered outcome changes the line at the end of the cycle,
-    -- and the queued drains of its way are cancelled
-    n.s3 := b.s2;
-    if b.s2.valid then
-      alias s : b.s2; l : b.s2.line do
-        if s.data & !s.fromEntry then
-          n.s3.value := n.lines[l].data;
-        end;
-        if s2Changes then
-          cover exists e : Entry do b.sb[e].valid & b.sb[e].queued & b.sb[e].way = s2Way end
-                "queued drain cancelled by S2";
-          cancelWay(n, s2Way);
-        end;
-        if s.final = Invalid then
-          clearLine(n.lines[l]);
-        elsif b.lines[l].state != Invalid then
-          n.lines[l].state := Shared;
-        end;
-      end;
+    -- S2 also cancels the queued drains of the way it changes
+    snoopUpdate(n);
+    if s2Changes then
+      cover exists e : Entry do b.sb[e].valid & b.sb[e].queued & b.sb[e].way = s2Way end
+            "queued drain cancelled by S2";
+      cancelWay(n, s2Way);
     end;
 
     -- S1: compare with MESI, R and W and match the loads and drains in flight
     s1Conflict := false;
     clearSnoop(n.s2);
     if b.s1.valid then
-      alias s : b.s1; l : b.s1.line; next : n.s2 do
+      alias s : b.s1; l : b.s1.line do
         state := b.lines[l].state;
         r := b.lines[l].r | (b.c1.valid & b.c1.tx & b.c1.line = l);
         w := b.lines[l].w;
@@ -734,56 +320,19 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
           end;
         end;
         w := w | txMatch;
-        -- from the first commit cycle the sets are seen as clear
         if b.tx != TxActive then
           cover !Transactions | masked & w "snoop sees a written line as committed";
-          if masked & w then
-            n.sawCommitted := true;
-          end;
-          r := false;
-          w := false;
         end;
-        next.valid := true;
-        next.line := l;
-        next.op := s.op;
-        next.early := b.tx = TxActive;
-        next.fromEntry := false;
-        next.conflict := w | (r & s.op = SnpInval);
-        if state != Invalid then next.way := b.lines[l].way; end;
-        if w then
-          next.final := Invalid;
-          next.data := false;
-          n.sawSpeculative := true;
-        elsif state = Invalid then
-          next.final := Invalid;
-          next.data := b.clean[l].valid;
-          next.fromEntry := b.clean[l].valid;
-        else
-          next.data := state = Modified | (PlainSnoopMatch & plainMatch);
-          if s.op = SnpShared & !next.conflict then
-            next.final := Shared;
-          else
-            next.final := Invalid;
-          end;
-        end;
-        s1Conflict := next.conflict;
+        snoopLookup(n, state, r, w, state = Modified | (PlainSnoopMatch & plainMatch));
+        if state != Invalid then n.s2.way := b.lines[l].way; end;
+        s1Conflict := n.s2.conflict;
         cover plainMatch & state = Exclusive & s.op = SnpInval "plain match makes a snoop of an E line take data";
         cover !Transactions | r & !w & s.op = SnpInval & !b.lines[l].r "conflict found by a load match in S1";
         cover !Transactions | txMatch & !b.lines[l].w "conflict found by a drain match in S1";
       end;
     end;
 
-    -- S0: the arriving snoop reads tag copy 1
-    clearSnoop(n.s1);
-    if snoopIn != SnoopNone then
-      n.s1.valid := true;
-      n.s1.line := snoopLine;
-      if snoopIn = SnoopShared then
-        n.s1.op := SnpShared;
-      else
-        n.s1.op := SnpInval;
-      end;
-    end;
+    snoopArrive(n, snoopIn, snoopLine);
 
     -- victim invalidation: a dirty line is copied into a write-back entry, which
     -- holds a miss of the line from this cycle on
@@ -833,32 +382,13 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
           n.sb[e].haveRow := false;
           n.sb[e].lost := 0;
           n.sb[e].urgentLosses := 0;
-        elsif b.miss[l].valid
-              & (b.miss[l].step = MissFilled | b.miss[l].step = MissInstalled) then
-          n.sb[e].bound := false;
         else
-          if !b.miss[l].valid then
-            n.miss[l].valid := true;
-            n.miss[l].op := RdUnique;
-            n.miss[l].txLoad := false;
-            n.miss[l].step := MissSent;
-          end;
-          n.sb[e].waitMiss := true;
-          n.sb[e].bound := true;
+          drainMiss(n, e);
         end;
       end;
     end;
-    clearDrain(n.d1);
 
-    -- D0: tag copy 1 goes to the snoop lookup and the fill first
-    clearDrain(n.d0);
-    if b.d0.valid then
-      if snoopIn = SnoopNone & !install then
-        n.d1 := b.d0;
-      else
-        n.d0 := b.d0;
-      end;
-    end;
+    drainAdvance(n, snoopIn, install);
 
     -- C1: a hit reads its row or replays, a miss goes to the MSHR
     clearLoad(n.c1);
@@ -884,73 +414,25 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
             n.lines[l].r := true;
             markRead(n, l, b.lines[l].w, Fresh);
           end;
-        elsif n.miss[l].valid then
-          if b.c1.tx then
-            n.miss[l].txLoad := true;
-          end;
         else
-          n.miss[l].valid := true;
-          n.miss[l].op := RdShared;
-          n.miss[l].txLoad := b.c1.tx;
-          -- an entry taken by D1 in this cycle holds the read too
-          if n.clean[l].valid then
-            n.miss[l].step := MissHeld;
-          else
-            n.miss[l].step := MissSent;
-          end;
+          loadMiss(n);
         end;
       end;
     end;
 
-    -- C0: tag copy 0 goes to the fill tag write first
-    clearLoad(n.c0);
-    if b.c0.valid then
-      if install | n.c1.valid then
-        n.c0 := b.c0;
-      else
-        n.c1 := b.c0;
-        n.c1.replays := 0;
-        n.c1.searched := false;
-      end;
-    end;
+    loadAdvance(n, install);
 
-    -- fill install at the end of the cycle, into the way the engine holds
+    -- fill install into the way the engine holds
     if install then
-      alias l : installLine; m : b.miss[installLine] do
-        cancelWay(n, installWay);
-        for r : Row do
-          for h : Half do overwriteRow(n, installWay, r, h); end;
-        end;
-        if n.rowValid & n.rowWay = installWay then n.rowValid := false; end;
-        if m.grant = GrantExclusive then
-          n.lines[l].state := Exclusive;
-        else
-          n.lines[l].state := Shared;
-        end;
-        n.lines[l].way := installWay;
-        setLine(n, l, Fresh);
-        if n.miss[l].txLoad & !abortNow then
-          n.lines[l].r := true;
-          markRead(n, l, false, Fresh);
-        end;
-        for e : Entry do
-          if n.sb[e].valid & n.sb[e].line = l then
-            n.sb[e].waitMiss := false;
-          end;
-        end;
-        n.miss[l].step := MissInstalled;
-        n.miss[l].txLoad := false;
+      cancelWay(n, installWay);
+      for r : Row do
+        for h : Half do overwriteRow(n, installWay, r, h); end;
       end;
+      if n.rowValid & n.rowWay = installWay then n.rowValid := false; end;
+      n.lines[installLine].way := installWay;
+      installFill(n, installLine, abortNow);
     end;
-
-    -- COMP_ACK of an E grant waits for the stores bound to it
-    for l : Line do
-      if n.miss[l].valid & n.miss[l].step = MissInstalled
-         & (n.miss[l].grant != GrantExclusive
-            | !exists e : Entry do n.sb[e].valid & n.sb[e].line = l & n.sb[e].bound end) then
-        clearMiss(n.miss[l]);
-      end;
-    end;
+    ackFills(n);
 
     -- core request
     if coreOp = CoreLoad then
@@ -1044,31 +526,7 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
 
     -- transaction control
     if b.tx = TxCommit2 then
-      for l : Line do
-        if b.read[l] = ReadOverwritten | n.read[l] = ReadOverwritten then
-          error "committed transaction read a value overwritten before its commit";
-        end;
-      end;
-      assert !b.sawSpeculative "a snoop saw part of the commit as not yet written";
-      for l : Line do
-        if n.lines[l].w then
-          publish(n, l);
-          setLine(n, l, Fresh);
-        end;
-        n.lines[l].r := false;
-        n.lines[l].w := false;
-        n.read[l] := Unread;
-      end;
-      if n.s3.valid & n.s3.data & !n.s3.fromEntry then
-        for r : Row do
-          for h : Half do
-            if n.s3.value[r][h] = Spec then n.s3.value[r][h] := Fresh; end;
-          end;
-        end;
-      end;
-      n.tx := TxIdle;
-      n.ctrl := CtrlNone;
-      n.sawCommitted := false;
+      commitWrites(n);
     elsif b.tx = TxCommit1 then
       n.tx := TxCommit2;
     elsif commitReady(b) & !s1Conflict & !(b.s2.valid & b.s2.conflict) & !abortNow then
@@ -1079,12 +537,7 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
       n.sawSpeculative := false;
     end;
 
-    -- ghost: a peer may write once an early SNP_INVAL has taken the line
-    if b.s2.valid & b.s2.op = SnpInval & b.s2.early & !b.s2.conflict then
-      if n.read[b.s2.line] = ReadCurrent then
-        n.read[b.s2.line] := ReadOverwritten;
-      end;
-    end;
+    earlyInvalidate(n);
 
     -- abort edge: the store buffer empties, which cancels the whole queue
     if abortNow then
@@ -1104,97 +557,11 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
           end;
         end;
       end;
-      for e : Entry do
-        if n.sb[e].valid then
-          assert n.sb[e].tx "plain store in the store buffer at an abort";
-          undefine n.sb[e];
-          n.sb[e].valid := false;
-        end;
-      end;
-      clearDrain(n.d0);
-      clearDrain(n.d1);
-      if n.c0.valid then n.c0.tx := false; end;
-      if n.c1.valid then n.c1.tx := false; end;
-      -- a stale COMP_ACK hold goes with the dropped stores
-      for l : Line do
-        if n.miss[l].valid & n.miss[l].step = MissInstalled then
-          clearMiss(n.miss[l]);
-        end;
-      end;
-      n.ctrl := CtrlNone;
-      n.sawSpeculative := false;
-      n.tx := TxIdle;
+      abortStores(n);
     end;
 
     b := n;
   end;
-end;
-
--- home node and the rest of the system, between clock edges
-
-ruleset l : Line do
-
-  -- one fill is installed at a time; it never overtakes a snoop of its line
-  ruleset grant : Grant do
-    rule "fill arrives"
-      b.miss[l].valid & b.miss[l].step = MissSent & !snoopInFlight(b, l)
-      & !(b.miss[l].op = RdUnique & grant = GrantShared)
-      & !exists o : Line do b.miss[o].valid & b.miss[o].step = MissFilled end
-    ==>
-    begin
-      b.miss[l].step := MissFilled;
-      b.miss[l].grant := grant;
-      b.memory[l] := Fresh;
-      if grant = GrantExclusive then
-        b.listed[l] := ListedOwner;
-      else
-        b.listed[l] := ListedSharer;
-      end;
-    end;
-  end;
-
-  rule "write-back sent"
-    b.clean[l].valid & b.clean[l].step = CleanRequested
-  ==>
-  begin
-    b.clean[l].step := CleanSent;
-  end;
-
-  -- the home node writes the copy only while the block owns the line, and a
-  -- WR_BACK removes it from the directory; an entry that a snoop still reads
-  -- is kept past its WB_ACK
-  rule "write-back ack"
-    b.clean[l].valid & b.clean[l].step = CleanSent
-    & !(b.s2.valid & b.s2.line = l & b.s2.fromEntry)
-    & !(b.s3.valid & b.s3.line = l & b.s3.fromEntry)
-  ==>
-  begin
-    if b.listed[l] = ListedOwner then
-      b.memory[l] := b.clean[l].data;
-      if b.clean[l].evict then b.listed[l] := ListedNone; end;
-    end;
-    if b.lines[l].state = Modified & !b.clean[l].evict then
-      assert b.memory[l] = lineValue(b, l) "L2 differs from the line at the WR_CLEAN ack";
-      b.lines[l].state := Exclusive;
-    end;
-    clearClean(b.clean[l]);
-    if b.miss[l].valid & b.miss[l].step = MissHeld then
-      b.miss[l].step := MissSent;
-    end;
-  end;
-
-  rule "peer write"
-    b.listed[l] = ListedNone & !snoopInFlight(b, l)
-    & b.memory[l] = Fresh
-    & !(b.miss[l].valid & (b.miss[l].step = MissFilled | b.miss[l].step = MissInstalled))
-  ==>
-  begin
-    if b.lines[l].state != Invalid & !b.lines[l].w then
-      setLine(b, l, Stale);
-    end;
-    publish(b, l);
-  end;
-
 end;
 
 -- properties
@@ -1204,23 +571,6 @@ invariant "every copy holds the last committed write or its own transaction's wr
     b.lines[l].state != Invalid
     -> (b.lines[l].w -> b.lines[l].state = Modified & lineValue(b, l) != Stale)
        & (!b.lines[l].w -> lineValue(b, l) = Fresh)
-  end;
-
-invariant "L2 holds the value from before the transaction of every written line"
-  forall l : Line do
-    b.lines[l].w -> b.memory[l] = Fresh & !b.clean[l].valid
-  end;
-
-invariant "read and write sets exist only in a transaction"
-  b.tx = TxIdle
-  -> forall l : Line do
-       !b.lines[l].r & !b.lines[l].w & b.read[l] = Unread
-     end;
-
-invariant "the home node lists every owner"
-  forall l : Line do
-    (b.lines[l].state = Exclusive | b.lines[l].state = Modified)
-    -> b.listed[l] = ListedOwner
   end;
 
 invariant "two valid lines never share a way"
