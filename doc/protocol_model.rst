@@ -43,24 +43,36 @@ its constants, the shared types, its state records, the shared core and its rule
 state records stay with each model because their fields differ, and Rumur needs every type
 and variable declared before its first use.
 
-========================================== ================================================
-File                                       Contents
-========================================== ================================================
-``adl_fabric_const.m``, ``adl_tx_const.m`` Constants and the data value type of the model
-``adl_fabric_types.m``                     Scalarsets, MESI, request and snoop codes,
-                                           channel slots and the write-back entry (shared)
-``adl_fabric_state.m``, ``adl_tx_state.m`` Line, port and home node records and the state
-                                           variables
-``adl_fabric_core.m``                      Credit counts, reset, MSHR and write-back entry
-                                           allocation, fill and WB_ACK checks, the home
-                                           node read, snoop response, write-back and grant
-                                           steps, the held-read rule, and the single-owner
-                                           and directory invariants (shared)
-``adl_fabric.m``, ``adl_tx.m``             Start state, rules and the properties of the
-                                           model
-``adl_pipe.m``                             The pipeline model with the in-order drain
-``adl_pipe_queue.m``                       The pipeline model with the drain queue
-========================================== ================================================
+================================================ ================================================
+File                                             Contents
+================================================ ================================================
+``adl_fabric_const.m``, ``adl_tx_const.m``       Constants and the data value type of the model
+``adl_fabric_types.m``                           Scalarsets, MESI, request and snoop codes,
+                                                 channel slots and the write-back entry (shared)
+``adl_fabric_state.m``, ``adl_tx_state.m``       Line, port and home node records and the state
+                                                 variables
+``adl_fabric_core.m``                            Credit counts, reset, MSHR and write-back entry
+                                                 allocation, fill and WB_ACK checks, the home
+                                                 node read, snoop response, write-back and grant
+                                                 steps, the held-read rule, and the single-owner
+                                                 and directory invariants (shared)
+``adl_fabric.m``, ``adl_tx.m``                   Start state, rules and the properties of the
+                                                 model
+``adl_pipe_types.m``                             Data value, MESI, request, snoop, transaction
+                                                 and core request codes and the MSHR record
+                                                 (shared)
+``adl_pipe_state.m``, ``adl_pipe_queue_state.m`` Constants, scalarsets, line and stage records,
+                                                 the state variable and the hooks that the shared
+                                                 parts call
+``adl_pipe_common.m``                            Stage helpers, the snoop, drain, load, fill,
+                                                 commit and abort steps of the cycle rule, and
+                                                 reset (shared)
+``adl_pipe.m``, ``adl_pipe_queue.m``             The cycle rule and the invariants of the model
+                                                 with the in-order drain and of the model with
+                                                 the drain queue
+``adl_pipe_home.m``                              Home node rules and the write-back, transaction
+                                                 and directory invariants (shared)
+================================================ ================================================
 
 ============================= ============ ================================================= ==============================
 Configuration                 Model        Cut down or changed                               Expected
