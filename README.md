@@ -106,33 +106,19 @@ compiled without optimization and the rest with `-O2`, or `-Os` in the unit
 testbenches. Repeated builds share a ccache cache when ccache is installed,
 and every mutant copy compiles into the cache of the tree.
 
-`.ci/run` has not been timed whole since the changes below. Its steps were
-timed one by one with `NPROC=2` on this 8-core machine, shared with other
-builds at a load average of 4 to 19, with an empty compiler cache before the
-first build. CPU time is user plus system time of every process.
+One `.ci/run` on a clean clone with an empty HOME and an empty compiler
+cache, on this 8-core machine with a model check beside it for part of the
+time, took 24.2 minutes and 107 CPU minutes (user and system time of every
+process), against the aims of 40 minutes and 160 CPU minutes.
 
-| Step | Wall | CPU | Make target |
+| Step | Wall | CPU | Result |
 | --- | --- | --- | --- |
-| Coverage builds and unit testbenches, before | 2,976 s | 1,820 s | `make test-builds COVERAGE=1 NPROC=2` |
-| 230 tests, 0 failed, before | 710 s | 806 s | `make test COVERAGE=1 NPROC=2` after the builds |
-| Unit testbenches alone, after | 361 s | 481 s | `make test-builds TESTS="tb_data tb_miss tb_pipe tb_regs tb_sig tb_snoop tb_tag tb_txc" NPROC=2` |
-| Formal proofs, before | 1,147 s | 829 s | `make formal NPROC=2` |
-| Formal proofs, after | 512 s | 608 s | `make formal NPROC=2` |
-| Mutants, after (62 killed, m25 waived) | 2,014 s | 2,417 s | `make mutants NPROC=2`, with the unit testbenches above in the cache |
-
-The same unit testbenches took about 714 CPU s before, built one by one,
-with `tb_miss` at 234 s and `tb_pipe` at 217 s. The coverage builds of the
-top-level testbench did not change, so `make test COVERAGE=1` is expected
-near 1,587 CPU s of builds and 806 s of tests, about 40 CPU minutes, but it
-was not rerun whole. A `tb_miss` mutant took 25 to 67 s of wall time in the
-mutant run, where the cold build of `tb_miss` alone took 234 CPU s. m03
-first failed to build in that run, because the copy then left out the C header that `tb_regs` includes. It was rerun
-with the whole tree (`make mutants MUTANTS=m03 NPROC=2`) and killed. An
-earlier run of `.ci/run` on eight idle cores, before these changes, took
-48.6 minutes and 242 CPU minutes, with 1,567 s of wall time in `make
-mutants`. The steps above add up to about 90 CPU minutes before lint,
-elaboration and coverage, which took 49 s of wall time together in that run.
-A whole run of `.ci/run` has to confirm the total.
+| `make lint` | 3 s | 4 s | passed |
+| `make elab` | 16 s | 16 s | passed |
+| `make test COVERAGE=1` | 494 s | 2,716 s | 274 passed, 0 failed |
+| `make coverage COVERAGE_RUN=0` | 3 s | 3 s | passed |
+| `make formal` | 472 s | 1,270 s | 15 tasks passed |
+| `make mutants` | 463 s | 2,437 s | 72 killed, m25 waived |
 
 Coverage of the top-level tests (`make coverage`): every one of the 122
 cover points in the RTL is hit in at least one build.
