@@ -57,8 +57,3 @@ export HOLD_SLACK_MARGIN ?= 20
 # syn/timing.tcl reports the final figures, so the flow's own reports after
 # each stage, which take minutes on every block, are left out
 export SKIP_REPORT_METRICS = 1
-
-# A port budget that the whole-design synthesis already missed leaves a block
-# far off the clock, and the repair during global routing then stops the
-# detailed router (DRT-9419), so it is skipped.
-export SKIP_INCREMENTAL_REPAIR = 1
