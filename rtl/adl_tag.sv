@@ -381,16 +381,19 @@ module adl_tag
     end
   end
 
-  // hit compares
-  assign ld_tag_hit_way_o = ld_rd_q ? tag_match(
-      copy0_rdata, line_tag(ld_tag_line_i), line_state[line_set(ld_tag_line_i)]
-  ) : '0;
-  assign dr_tag_hit_way_o = dr_rd_q ? tag_match(
-      copy1_rdata, line_tag(dr_tag_line_i), line_state[line_set(dr_tag_line_i)]
-  ) : '0;
-  assign snp_tag_hit_way_o = snp_rd_q ? tag_match(
-      copy1_rdata, line_tag(snp_tag_line_i), line_state[line_set(snp_tag_line_i)]
-  ) : '0;
+  // The hit compares take the line state from the read ports. The load port
+  // holds the compare set only in the first c1 cycle, so the load compare
+  // reports no hit in a cycle where the two sets differ.
+  logic ld_sets_equal;
+
+  assign ld_sets_equal = ld_state_set_i == line_set(ld_tag_line_i);
+
+  assign ld_tag_hit_way_o = ld_rd_q && ld_sets_equal ?
+      tag_match(copy0_rdata, line_tag(ld_tag_line_i), ld_state_o) : '0;
+  assign dr_tag_hit_way_o = dr_rd_q ?
+      tag_match(copy1_rdata, line_tag(dr_tag_line_i), dr_d1_state_o) : '0;
+  assign snp_tag_hit_way_o = snp_rd_q ?
+      tag_match(copy1_rdata, line_tag(snp_tag_line_i), snp_state_o) : '0;
 
   // copy 1 starvation
   logic [WaitCountWidth-1:0] fill_wr_wait_q;
@@ -476,6 +479,16 @@ module adl_tag
       snp_tag_line_i
   ) == copy1_set_q)
   else $error("snoop compare line is not in the set read");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_rd_q |-> line_set(
+      dr_tag_line_i
+  ) == dr_d1_state_set_i)
+  else $error("drain compare line is not in the d1 state set");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_rd_q |-> line_set(
+      snp_tag_line_i
+  ) == snp_state_set_i)
+  else $error("snoop compare line is not in the snoop state set");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fill_wr_gnt |-> fill_row_held_q && fill_tag_wr_set_i == fill_row_set_q)

@@ -54,6 +54,7 @@ module tb_tag;
     set_t      rd_d2_set;
     set_t      rd_snp_set;
     logic [FillNum-1:0][SetWidth-1:0] rd_fill_set;
+    bit        rd_ld_other;
   } stim_t;
 
   logic                                        clk;
@@ -243,6 +244,7 @@ module tb_tag;
   int unsigned reads;
   int unsigned read_marked_lines;
   int unsigned ld_hits;
+  int unsigned ld_other_sets;
   int unsigned dr_hits;
   int unsigned snp_hits;
   int unsigned installs;
@@ -402,12 +404,18 @@ module tb_tag;
     return set_t'(read_random() % NumSets);
   endfunction
 
+  // In the cycle after a tag read, the d1 and snoop ports read the set of the
+  // compare line, and the load port does so unless the stimulus asks for
+  // another set, as the load pipe does while c1 holds an older load.
   function automatic stim_t with_read_sets(input stim_t s);
     s.rd_ld_set  = read_set(s);
     s.rd_d1_set  = read_set(s);
     s.rd_d2_set  = read_set(s);
     s.rd_snp_set = read_set(s);
     for (int f = 0; f < FillNum; f++) s.rd_fill_set[f] = read_set(s);
+    if (m_ld_pending && !s.rd_ld_other) s.rd_ld_set = s.ld_line[SetWidth-1:0];
+    if (m_dr_pending) s.rd_d1_set = s.dr_line[SetWidth-1:0];
+    if (m_snp_pending) s.rd_snp_set = s.snp_line[SetWidth-1:0];
     return s;
   endfunction
 
@@ -502,24 +510,19 @@ module tb_tag;
     seen_ld_hit  = ld_tag_hit_way;
     seen_dr_hit  = dr_tag_hit_way;
     seen_snp_hit = snp_tag_hit_way;
-    if (m_ld_pending) begin
-      hits = expected_hits(s.ld_line);
-      if (ld_tag_hit_way !== hits)
-        fail($sformatf("load hit %b, expected %b", ld_tag_hit_way, hits));
-      if (hits != 0) ld_hits++;
-    end
-    if (m_dr_pending) begin
-      hits = expected_hits(s.dr_line);
-      if (dr_tag_hit_way !== hits)
-        fail($sformatf("drain hit %b, expected %b", dr_tag_hit_way, hits));
-      if (hits != 0) dr_hits++;
-    end
-    if (m_snp_pending) begin
-      hits = expected_hits(s.snp_line);
-      if (snp_tag_hit_way !== hits)
-        fail($sformatf("snoop hit %b, expected %b", snp_tag_hit_way, hits));
-      if (hits != 0) snp_hits++;
-    end
+    // a load compare outside the set of the load state port reports no hit
+    hits = '0;
+    if (m_ld_pending && s.rd_ld_set == s.ld_line[SetWidth-1:0]) hits = expected_hits(s.ld_line);
+    if (m_ld_pending && s.rd_ld_set != s.ld_line[SetWidth-1:0]) ld_other_sets++;
+    if (ld_tag_hit_way !== hits) fail($sformatf("load hit %b, expected %b", ld_tag_hit_way, hits));
+    if (hits != 0) ld_hits++;
+    hits = m_dr_pending ? expected_hits(s.dr_line) : '0;
+    if (dr_tag_hit_way !== hits) fail($sformatf("drain hit %b, expected %b", dr_tag_hit_way, hits));
+    if (hits != 0) dr_hits++;
+    hits = m_snp_pending ? expected_hits(s.snp_line) : '0;
+    if (snp_tag_hit_way !== hits)
+      fail($sformatf("snoop hit %b, expected %b", snp_tag_hit_way, hits));
+    if (hits != 0) snp_hits++;
 
     // row of the last fill read
     if (m_held_valid) begin
@@ -1114,6 +1117,7 @@ module tb_tag;
     s = idle_stim(rand_tx || $urandom_range(99) < 20);
 
     s.ld_req = $urandom_range(99) < 70;
+    s.rd_ld_other = read_random() % 4 == 0;
     s.ld_set = pick_set();
     s.ld_line = make_line(pick_tag(m_ld_set), m_ld_pending ? m_ld_set : pick_set());
     s.snp_req = $urandom_range(99) < 25;
@@ -1311,9 +1315,12 @@ module tb_tag;
     $display("tb_tag: W lines invalidated by an abort %0d", gang_inval_w_lines);
     $display("tb_tag: %0d cycles of set-indexed reads checked, %0d lines with R or W read",
              reads, read_marked_lines);
+    $display("tb_tag: %0d load compares outside the set of the load state port",
+             ld_other_sets);
     foreach (collisions[name]) $display("tb_tag: collision %s %0d", name, collisions[name]);
     if (ld_hits == 0 || dr_hits == 0 || snp_hits == 0 || installs_live == 0 ||
-        starved_cycles == 0 || gang_inval_w_lines == 0 || read_marked_lines == 0) begin
+        starved_cycles == 0 || gang_inval_w_lines == 0 || read_marked_lines == 0 ||
+        ld_other_sets == 0) begin
       fail("a scenario was never reached");
     end
     foreach (collisions[name]) begin
