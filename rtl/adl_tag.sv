@@ -367,17 +367,46 @@ module adl_tag
     end
   end
 
+  // Set-indexed reads are an and-or over a one-hot set rather than a
+  // multiplexer tree. The library has no multiplexer cell, and the and-or
+  // maps to fewer cells.
+  typedef adl_line_state_t [NumWays-1:0] state_row_t;
+
+  function automatic state_row_t state_read(
+      input logic [SetWidth-1:0] set, input adl_line_state_t [NumSets-1:0][NumWays-1:0] rows);
+    logic [NumSets-1:0] hot;
+    state_row_t row;
+    hot = NumSets'(1) << set;
+    row = '0;
+    for (int index = 0; index < NumSets; index++) begin
+      row |= {$bits(state_row_t){hot[index]}} & rows[index];
+    end
+    return row;
+  endfunction
+
+  function automatic logic [LruBits-1:0] lru_read(input logic [SetWidth-1:0] set,
+                                                  input logic [NumSets-1:0][LruBits-1:0] rows);
+    logic [NumSets-1:0] hot;
+    logic [LruBits-1:0] row;
+    hot = NumSets'(1) << set;
+    row = '0;
+    for (int index = 0; index < NumSets; index++) begin
+      row |= {LruBits{hot[index]}} & rows[index];
+    end
+    return row;
+  endfunction
+
   // The read sets come straight from flops of the consumers, so a read
-  // crosses into this unit and back in one cycle through the mux alone.
-  assign ld_state_o    = line_state[ld_state_set_i];
-  assign dr_d1_state_o = line_state[dr_d1_state_set_i];
-  assign dr_d2_state_o = line_state[dr_d2_state_set_i];
-  assign snp_state_o   = line_state[snp_state_set_i];
+  // crosses into this unit and back in one cycle through the selection alone.
+  assign ld_state_o    = state_read(ld_state_set_i, line_state);
+  assign dr_d1_state_o = state_read(dr_d1_state_set_i, line_state);
+  assign dr_d2_state_o = state_read(dr_d2_state_set_i, line_state);
+  assign snp_state_o   = state_read(snp_state_set_i, line_state);
 
   always_comb begin
     for (int f = 0; f < FillNum; f++) begin
-      fill_state_o[f] = line_state[fill_state_set_i[f]];
-      fill_lru_o[f]   = lru_q[fill_state_set_i[f]];
+      fill_state_o[f] = state_read(fill_state_set_i[f], line_state);
+      fill_lru_o[f]   = lru_read(fill_state_set_i[f], lru_q);
     end
   end
 
