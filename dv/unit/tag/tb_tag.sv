@@ -245,6 +245,7 @@ module tb_tag;
   int unsigned read_marked_lines;
   int unsigned ld_hits;
   int unsigned ld_other_sets;
+  int unsigned ld_other_sets_hit;
   int unsigned dr_hits;
   int unsigned snp_hits;
   int unsigned installs;
@@ -513,7 +514,10 @@ module tb_tag;
     // a load compare outside the set of the load state port reports no hit
     hits = '0;
     if (m_ld_pending && s.rd_ld_set == s.ld_line[SetWidth-1:0]) hits = expected_hits(s.ld_line);
-    if (m_ld_pending && s.rd_ld_set != s.ld_line[SetWidth-1:0]) ld_other_sets++;
+    if (m_ld_pending && s.rd_ld_set != s.ld_line[SetWidth-1:0]) begin
+      ld_other_sets++;
+      if (expected_hits(s.ld_line) != '0) ld_other_sets_hit++;
+    end
     if (ld_tag_hit_way !== hits) fail($sformatf("load hit %b, expected %b", ld_tag_hit_way, hits));
     if (hits != 0) ld_hits++;
     hits = m_dr_pending ? expected_hits(s.dr_line) : '0;
@@ -1315,12 +1319,12 @@ module tb_tag;
     $display("tb_tag: W lines invalidated by an abort %0d", gang_inval_w_lines);
     $display("tb_tag: %0d cycles of set-indexed reads checked, %0d lines with R or W read",
              reads, read_marked_lines);
-    $display("tb_tag: %0d load compares outside the set of the load state port",
-             ld_other_sets);
+    $display("tb_tag: %0d load compares outside the load state set, %0d of them on a held line",
+             ld_other_sets, ld_other_sets_hit);
     foreach (collisions[name]) $display("tb_tag: collision %s %0d", name, collisions[name]);
     if (ld_hits == 0 || dr_hits == 0 || snp_hits == 0 || installs_live == 0 ||
         starved_cycles == 0 || gang_inval_w_lines == 0 || read_marked_lines == 0 ||
-        ld_other_sets == 0) begin
+        ld_other_sets_hit == 0) begin
       fail("a scenario was never reached");
     end
     foreach (collisions[name]) begin
