@@ -413,6 +413,97 @@ module fv_tag
               snooped.mesi == MesiS || snooped.mesi == MesiI)
   );
 
+  // Hit compares of the watched set. The drain and snoop state ports carry the
+  // set of the compare line, and the load compare is checked with its state
+  // port on either set.
+  logic                ld_read_q;
+  logic                dr_read_q;
+  logic                snp_read_q;
+  logic [SetWidth-1:0] ld_read_set_q;
+  logic [SetWidth-1:0] copy1_read_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_read_q        <= 1'b0;
+      dr_read_q        <= 1'b0;
+      snp_read_q       <= 1'b0;
+      ld_read_set_q    <= '0;
+      copy1_read_set_q <= '0;
+    end else begin
+      ld_read_q        <= ld_tag_req_i && ld_tag_gnt;
+      dr_read_q        <= dr_tag_gnt;
+      snp_read_q       <= snp_tag_req_i;
+      ld_read_set_q    <= ld_tag_set_i;
+      copy1_read_set_q <= snp_tag_req_i ? snp_tag_set_i : dr_tag_set_i;
+    end
+  end
+
+  fv_assume u_drain_state_set (
+      .cond_i(!dr_read_q || dr_d1_state_set_i == line_set(dr_tag_line_i))
+  );
+  fv_assume u_snoop_state_set (
+      .cond_i(!snp_read_q || snp_state_set_i == line_set(snp_tag_line_i))
+  );
+
+  function automatic logic [NumWays-1:0] watched_hits(input logic [NumWays-1:0] valid,
+                                                      input tag_row_t row,
+                                                      input logic [LineAddrWidth-1:0] line);
+    logic [NumWays-1:0] hits;
+    for (int w = 0; w < NumWays; w++) begin
+      hits[w] = valid[w] && row[w] == line_tag(line);
+    end
+    return hits;
+  endfunction
+
+  logic ld_watched;
+  logic dr_watched;
+  logic snp_watched;
+
+  assign ld_watched = ld_read_q && ld_read_set_q == watch_set &&
+                      line_set(ld_tag_line_i) == watch_set;
+  assign dr_watched = dr_read_q && copy1_read_set_q == watch_set &&
+                      line_set(dr_tag_line_i) == watch_set;
+  assign snp_watched = snp_read_q && copy1_read_set_q == watch_set &&
+                       line_set(snp_tag_line_i) == watch_set;
+
+  fv_assert p_load_hit (
+      .rst_ni(rst_ni),
+      .cond_i(!(ld_watched && ld_state_set_i == watch_set) ||
+              ld_tag_hit_way == watched_hits(watch_valid, copy0_word, ld_tag_line_i))
+  );
+
+  fv_assert p_load_other_set (
+      .rst_ni(rst_ni),
+      .cond_i(ld_state_set_i == line_set(ld_tag_line_i) || ld_tag_hit_way == '0)
+  );
+
+  fv_assert p_drain_hit (
+      .rst_ni(rst_ni),
+      .cond_i(!dr_watched ||
+              dr_tag_hit_way == watched_hits(watch_valid, copy1_word, dr_tag_line_i))
+  );
+
+  fv_assert p_snoop_hit (
+      .rst_ni(rst_ni),
+      .cond_i(!snp_watched ||
+              snp_tag_hit_way == watched_hits(watch_valid, copy1_word, snp_tag_line_i))
+  );
+
+  fv_cover c_load_hit (
+      .rst_ni(rst_ni),
+      .cond_i(ld_watched && ld_state_set_i == watch_set && ld_tag_hit_way != '0)
+  );
+
+  fv_cover c_drain_hit (
+      .rst_ni(rst_ni),
+      .cond_i(dr_watched && dr_tag_hit_way != '0)
+  );
+
+  fv_cover c_snoop_hit (
+      .rst_ni(rst_ni),
+      .cond_i(snp_watched && snp_tag_hit_way != '0)
+  );
+
   // the read ports return the flops of the set they are given
   logic [FillNum-1:0] fill_read_ok;
 
