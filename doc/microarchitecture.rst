@@ -77,7 +77,12 @@ Arrays and state
 
 The state flops leave ``adl_tag`` only through set-indexed read ports. Each
 returns the eight ways of one set, and those of the fill engine also return
-the set's pseudo-LRU bits (Unit interfaces, section Shared tag state).
+the set's pseudo-LRU bits (Unit interfaces, section Shared tag state). A port
+selects its set as an and-or over the one-hot decoded set, which maps to
+fewer cells than a multiplexer tree in a library without multiplexer cells.
+The load, drain and snoop hit compares take the valid bits of their
+set from the load, D1 and snoop read ports, so each consumer's set is
+selected once.
 
 The macros are single-port and have no write mask. A store that covers part
 of a row is therefore a read followed by a write. A fill writes one tag by
@@ -638,11 +643,13 @@ adl-sig. The top keeps 26,124 cells in adl-base. Synthesis of units apart
 gives about 10% more cells than synthesis of the whole design, because logic
 is no longer merged across unit ports, and it misses the clock before layout
 by 705.6 ps in adl-base and 598.4 ps in adl-sig at the slow corner, where
-the whole design meets it. ``adl_tag`` is above the 40,000 cells a block
-should have, because the multiplexers of its set-indexed state reads (four
-read ports of one set and one per fill buffer) now sit inside it. They were
-spread over the consumers while the whole array left the unit, which
-congested its routing.
+the whole design meets it. The ``adl_tag`` row was measured with a
+multiplexer tree behind each set-indexed state read (four read ports of one
+set and one per fill buffer) and a selection of its own for each hit
+compare, which put the block above the 40,000 cells it should have. The
+reads sit inside the unit because the whole array leaving it congested its
+routing. The reads are now and-or selections shared with the compares, and
+``make synth`` has not been run on that RTL.
 
 Blocks route on M2 to M5, and their M5 power stripes are their supply pins.
 The top routes on M2 to M7 around and across the blocks, and its M6 stripes

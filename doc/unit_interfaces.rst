@@ -23,11 +23,17 @@ would always carry the same set are merged.
 
 The set of every read port is driven straight from a pipeline flop of the
 reading unit, with no logic in front of it. A read leaves the reading unit
-from that flop, passes the read multiplexer of ``adl_tag`` and comes back
+from that flop, passes the read selection of ``adl_tag`` and comes back
 into the reading unit's logic in the same cycle. This pair of crossings is
 the one that the timing rule of the unit-by-unit layout tolerates here, and
 only because nothing but a flop drives the outbound half. A read port must
 therefore never take a set that is computed in the same cycle.
+
+The three hit compares have no state selection of their own. Each takes the
+valid bits of the eight ways from a read port of the unit that asked for the
+compare: the load compare from ``ld_state``, the drain compare from
+``dr_d1_state`` and the snoop compare from ``snp_state``. The rows of the
+compare outputs below give the set each of these ports must carry.
 
 State writes from several sources can hit the same line in one cycle. They
 are applied in this order, the first one winning: transactional gang
@@ -62,10 +68,13 @@ Load pipe and tag copy 0
    * - ``ld_tag_hit_way``
      - tag to pipe
      - one-hot compare of ``ld_tag_line`` against the copy 0 row read in the
-       previous cycle, qualified by a valid state. It is meaningful only in
-       the cycle after a granted ``ld_tag_req``, so the pipe keeps the hit
-       way of a load that stays in C1 and re-checks only the state of that
-       way, from ``ld_state``, in later cycles.
+       previous cycle, qualified by a valid state in ``ld_state``. It is
+       meaningful only in the cycle after a granted ``ld_tag_req`` in which
+       ``ld_state_set`` is the set of ``ld_tag_line``, which holds in the
+       first C1 cycle of a load. It is zero when the two sets differ, as
+       they can while C1 holds an older load. The pipe keeps the hit way of
+       a load that stays in C1 and re-checks only the state of that way,
+       from ``ld_state``, in later cycles.
    * - ``ld_state_set``, ``ld_state``
      - pipe to tag and back
      - line state of the set of the load in C1, taken from the C1 request
@@ -98,8 +107,10 @@ Drain pipe and tag copy 1
      - line address of the drain in D1
    * - ``dr_tag_hit_way``
      - tag to pipe
-     - one-hot compare for the drain, meaningful in the cycle after a granted
-       ``dr_tag_req``
+     - one-hot compare for the drain, qualified by a valid state in
+       ``dr_d1_state`` and meaningful in the cycle after a granted
+       ``dr_tag_req``. In that cycle ``dr_d1_state_set`` must be the set of
+       ``dr_tag_line``, which ``adl_tag`` asserts.
    * - ``dr_write_valid``, ``dr_write_set``, ``dr_write_way``, ``dr_write_tx``
      - pipe to tag
      - D2 write: the line becomes M, the pseudo-LRU is updated, and W is set
@@ -129,7 +140,9 @@ Snoop pipe and tags
      - S0 read of tag copy 1, never refused
    * - ``snp_tag_line``, ``snp_tag_hit_way``
      - both
-     - S1 compare, meaningful in the cycle after ``snp_tag_req``
+     - S1 compare, qualified by a valid state in ``snp_state`` and meaningful
+       in the cycle after ``snp_tag_req``. In that cycle ``snp_state_set``
+       must be the set of ``snp_tag_line``, which ``adl_tag`` asserts.
    * - ``snp_state_set``, ``snp_state``
      - snoop to tag and back
      - line state of the set of the snoop in S1, taken from the S1 line
