@@ -367,30 +367,62 @@ module adl_tag
     end
   end
 
+  // Set-indexed reads are an and-or over a one-hot set rather than a
+  // multiplexer tree. The library has no multiplexer cell, and the and-or
+  // maps to fewer cells.
+  typedef adl_line_state_t [NumWays-1:0] state_row_t;
+
+  function automatic state_row_t state_read(
+      input logic [SetWidth-1:0] set, input adl_line_state_t [NumSets-1:0][NumWays-1:0] rows);
+    logic [NumSets-1:0] hot;
+    state_row_t row;
+    hot = NumSets'(1) << set;
+    row = '0;
+    for (int index = 0; index < NumSets; index++) begin
+      row |= {$bits(state_row_t){hot[index]}} & rows[index];
+    end
+    return row;
+  endfunction
+
+  function automatic logic [LruBits-1:0] lru_read(input logic [SetWidth-1:0] set,
+                                                  input logic [NumSets-1:0][LruBits-1:0] rows);
+    logic [NumSets-1:0] hot;
+    logic [LruBits-1:0] row;
+    hot = NumSets'(1) << set;
+    row = '0;
+    for (int index = 0; index < NumSets; index++) begin
+      row |= {LruBits{hot[index]}} & rows[index];
+    end
+    return row;
+  endfunction
+
   // The read sets come straight from flops of the consumers, so a read
-  // crosses into this unit and back in one cycle through the mux alone.
-  assign ld_state_o    = line_state[ld_state_set_i];
-  assign dr_d1_state_o = line_state[dr_d1_state_set_i];
-  assign dr_d2_state_o = line_state[dr_d2_state_set_i];
-  assign snp_state_o   = line_state[snp_state_set_i];
+  // crosses into this unit and back in one cycle through the selection alone.
+  assign ld_state_o    = state_read(ld_state_set_i, line_state);
+  assign dr_d1_state_o = state_read(dr_d1_state_set_i, line_state);
+  assign dr_d2_state_o = state_read(dr_d2_state_set_i, line_state);
+  assign snp_state_o   = state_read(snp_state_set_i, line_state);
 
   always_comb begin
     for (int f = 0; f < FillNum; f++) begin
-      fill_state_o[f] = line_state[fill_state_set_i[f]];
-      fill_lru_o[f]   = lru_q[fill_state_set_i[f]];
+      fill_state_o[f] = state_read(fill_state_set_i[f], line_state);
+      fill_lru_o[f]   = lru_read(fill_state_set_i[f], lru_q);
     end
   end
 
-  // hit compares
-  assign ld_tag_hit_way_o = ld_rd_q ? tag_match(
-      copy0_rdata, line_tag(ld_tag_line_i), line_state[line_set(ld_tag_line_i)]
-  ) : '0;
-  assign dr_tag_hit_way_o = dr_rd_q ? tag_match(
-      copy1_rdata, line_tag(dr_tag_line_i), line_state[line_set(dr_tag_line_i)]
-  ) : '0;
-  assign snp_tag_hit_way_o = snp_rd_q ? tag_match(
-      copy1_rdata, line_tag(snp_tag_line_i), line_state[line_set(snp_tag_line_i)]
-  ) : '0;
+  // The hit compares take the line state from the read ports. The load port
+  // holds the compare set only in the first c1 cycle, so the load compare
+  // reports no hit in a cycle where the two sets differ.
+  logic ld_sets_equal;
+
+  assign ld_sets_equal = ld_state_set_i == line_set(ld_tag_line_i);
+
+  assign ld_tag_hit_way_o = ld_rd_q && ld_sets_equal ?
+      tag_match(copy0_rdata, line_tag(ld_tag_line_i), ld_state_o) : '0;
+  assign dr_tag_hit_way_o = dr_rd_q ?
+      tag_match(copy1_rdata, line_tag(dr_tag_line_i), dr_d1_state_o) : '0;
+  assign snp_tag_hit_way_o = snp_rd_q ?
+      tag_match(copy1_rdata, line_tag(snp_tag_line_i), snp_state_o) : '0;
 
   // copy 1 starvation
   logic [WaitCountWidth-1:0] fill_wr_wait_q;
@@ -476,6 +508,16 @@ module adl_tag
       snp_tag_line_i
   ) == copy1_set_q)
   else $error("snoop compare line is not in the set read");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_rd_q |-> line_set(
+      dr_tag_line_i
+  ) == dr_d1_state_set_i)
+  else $error("drain compare line is not in the d1 state set");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_rd_q |-> line_set(
+      snp_tag_line_i
+  ) == snp_state_set_i)
+  else $error("snoop compare line is not in the snoop state set");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fill_wr_gnt |-> fill_row_held_q && fill_tag_wr_set_i == fill_row_set_q)
