@@ -263,6 +263,8 @@ module adl_l1
   logic            [            WayWidth-1:0]               snp_data_way;
   logic            [  DataMacroAddrWidth-1:0]               snp_data_row;
   logic            [             RowBits-1:0]               snp_data_rdata;
+  logic            [             NumWays-1:0]               snp_resv_ways;
+  logic            [             NumWays-1:0]               fill_resv_ways;
 
   // clean copies
   logic                                                     dr_clean_busy;
@@ -663,8 +665,10 @@ module adl_l1
       .fill_data_way_o     (fill_data_way),
       .fill_data_row_o     (fill_data_row),
       .fill_data_wdata_o   (fill_data_wdata),
-      .fill_data_gnt_i     (fill_data_gnt),
       .fill_data_rdata_i   (fill_data_rdata),
+      .fill_resv_ways_o    (fill_resv_ways),
+      .snp_data_req_i      (snp_data_req),
+      .snp_data_way_i      (snp_data_way),
       .snp_miss_line_i     (snp_miss_line),
       .snp_wb_hit_o        (snp_wb_hit),
       .snp_wb_id_o         (snp_wb_id),
@@ -724,6 +728,7 @@ module adl_l1
       .snp_data_way_o    (snp_data_way),
       .snp_data_row_o    (snp_data_row),
       .snp_data_rdata_i  (snp_data_rdata),
+      .snp_resv_ways_o   (snp_resv_ways),
       .dr_d1_valid_i     (dr_d1_valid),
       .dr_d1_line_i      (dr_d1_line),
       .dr_d1_tx_i        (dr_d1_tx),
@@ -992,6 +997,19 @@ module adl_l1
       abort_o
   ))
   else $error("abort report changed before abort_ready_i");
+
+  // the reservations name the ways of the snoop and fill accesses of their cycle
+  a_resv_ways :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+    snp_resv_ways == (snp_data_req ? NumWays'(1) << snp_data_way : '0) &&
+    fill_resv_ways == (fill_data_req ? NumWays'(1) << fill_data_way : '0))
+  else $error("reserved ways differ from the snoop and fill accesses");
+
+  // adl_miss derives its data grant from the snoop's registered read, as adl_data does
+  a_fill_grant_local :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+    fill_data_gnt == (fill_data_req && !(snp_data_req && snp_data_way == fill_data_way)))
+  else $error("fill data grant differs from the one adl_miss derives");
 
   // commit and abort touch no macro, so every enable in their cycles has a client
   logic [NumWays-1:0] data_clients;

@@ -93,10 +93,12 @@ module adl_miss
     output logic [          WayWidth-1:0] fill_data_way_o,
     output logic [DataMacroAddrWidth-1:0] fill_data_row_o,
     output logic [           RowBits-1:0] fill_data_wdata_o,
-    input  logic                          fill_data_gnt_i,
     input  logic [           RowBits-1:0] fill_data_rdata_i,
+    output logic [           NumWays-1:0] fill_resv_ways_o,
 
     // snoop unit
+    input  logic                                snp_data_req_i,
+    input  logic     [            WayWidth-1:0] snp_data_way_i,
     input  logic     [       LineAddrWidth-1:0] snp_miss_line_i,
     output logic                                snp_wb_hit_o,
     output logic     [               WbIdW-1:0] snp_wb_id_o,
@@ -223,8 +225,6 @@ module adl_miss
   logic [        WbIdW-1:0]                    copy_rd_idx;
   logic [     SetWidth-1:0]                    copy_rd_set;
   logic [     WayWidth-1:0]                    copy_rd_way;
-  logic [  RowSelWidth-1:0]                    copy_rd_row;
-  logic                                        copy_rd_gnt;
   logic [        WbNum-1:0]                    copy_pending;
   logic [        WbNum-1:0][     WayWidth-1:0] copy_way;
 
@@ -401,8 +401,10 @@ module adl_miss
       .fill_data_way_o     (fill_data_way_o),
       .fill_data_row_o     (fill_data_row_o),
       .fill_data_wdata_o   (fill_data_wdata_o),
-      .fill_data_gnt_i     (fill_data_gnt_i),
       .fill_data_rdata_i   (fill_data_rdata_i),
+      .fill_resv_ways_o    (fill_resv_ways_o),
+      .snp_data_req_i      (snp_data_req_i),
+      .snp_data_way_i      (snp_data_way_i),
       .wb_free_avail_i     (wb_free_avail),
       .wb_alloc_idx_i      (wb_alloc_idx),
       .wb_alloc_valid_o    (wb_alloc_valid),
@@ -423,8 +425,6 @@ module adl_miss
       .copy_rd_idx_i       (copy_rd_idx),
       .copy_rd_set_i       (copy_rd_set),
       .copy_rd_way_i       (copy_rd_way),
-      .copy_rd_row_i       (copy_rd_row),
-      .copy_rd_gnt_o       (copy_rd_gnt),
       .victim_set_o        (victim_set_o),
       .victim_busy_ways_i  (victim_busy_ways_i),
       .victim_busy_any_i   (victim_busy_any_i),
@@ -473,8 +473,6 @@ module adl_miss
       .copy_rd_idx_o    (copy_rd_idx),
       .copy_rd_set_o    (copy_rd_set),
       .copy_rd_way_o    (copy_rd_way),
-      .copy_rd_row_o    (copy_rd_row),
-      .copy_rd_gnt_i    (copy_rd_gnt),
       .copy_pending_o   (copy_pending),
       .copy_way_o       (copy_way),
       .clean_ack_valid_o(clean_ack_valid_o),

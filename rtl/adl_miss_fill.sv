@@ -76,8 +76,10 @@ module adl_miss_fill
     output logic [          WayWidth-1:0] fill_data_way_o,
     output logic [DataMacroAddrWidth-1:0] fill_data_row_o,
     output logic [           RowBits-1:0] fill_data_wdata_o,
-    input  logic                          fill_data_gnt_i,
     input  logic [           RowBits-1:0] fill_data_rdata_i,
+    output logic [           NumWays-1:0] fill_resv_ways_o,
+    input  logic                          snp_data_req_i,
+    input  logic [          WayWidth-1:0] snp_data_way_i,
 
     // write-back buffer
     input  logic                     wb_free_avail_i,
@@ -102,8 +104,6 @@ module adl_miss_fill
     input  logic [        WbIdW-1:0]                    copy_rd_idx_i,
     input  logic [     SetWidth-1:0]                    copy_rd_set_i,
     input  logic [     WayWidth-1:0]                    copy_rd_way_i,
-    input  logic [  RowSelWidth-1:0]                    copy_rd_row_i,
-    output logic                                        copy_rd_gnt_o,
 
     // snoop unit
     output logic [SetWidth-1:0] victim_set_o,
@@ -133,8 +133,9 @@ module adl_miss_fill
 
   typedef enum logic [1:0] {
     VictimEvict = 2'd0,
-    VictimCopy  = 2'd1,
-    VictimWrite = 2'd2
+    VictimJudge = 2'd1,
+    VictimCopy  = 2'd2,
+    VictimWrite = 2'd3
   } victim_phase_e;
 
   function automatic logic [FillIdW-1:0] lowest_fill(input logic [FillNum-1:0] vec);
@@ -208,6 +209,8 @@ module adl_miss_fill
   assign choose_fb   = oldest_fill(choose_mask, fb_older_q);
   assign choose_set  = fb_set_q[choose_fb];
 
+  // A choice reaches the mshr table one cycle later, so the ways chosen by the fill
+  // buffers are excluded here as well.
   always_comb begin
     choose_reserved = '0;
     for (int m = 0; m < MshrNum; m++) begin
@@ -215,24 +218,34 @@ module adl_miss_fill
         choose_reserved[mshr_rsv_way_i[m]] = 1'b1;
       end
     end
-  end
-
-  assign choose_busy = (victim_set_o == choose_set) ? victim_busy_ways_i : '0;
-
-  // the busy ways answer the set of the previous cycle, so while a snoop reads a line
-  // nothing acts on them until that set holds
-  logic [SetWidth-1:0] busy_set_q;
-  logic                busy_fresh;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_set_q <= '0;
-    end else begin
-      busy_set_q <= victim_set_o;
+    for (int f = 0; f < FillNum; f++) begin
+      if (fb_valid_q[f] && fb_chosen_q[f] && (fb_set_q[f] == choose_set)) begin
+        choose_reserved[fb_way_q[f]] = 1'b1;
+      end
     end
   end
 
-  assign busy_fresh = busy_set_q == victim_set_o || !victim_busy_any_i;
+  // The set leaves from a flop and the busy ways answer it one cycle later, so they
+  // describe the set of two cycles ago. While a snoop reads a line, nothing acts on
+  // them until that set has held.
+  logic [SetWidth-1:0] focus_set;
+  logic [SetWidth-1:0] victim_set_q;
+  logic [SetWidth-1:0] busy_set_q;
+  logic                choose_fresh;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_set_q <= '0;
+      busy_set_q   <= '0;
+    end else begin
+      victim_set_q <= focus_set;
+      busy_set_q   <= victim_set_q;
+    end
+  end
+
+  assign victim_set_o = victim_set_q;
+  assign choose_fresh = busy_set_q == choose_set || !victim_busy_any_i;
+  assign choose_busy  = victim_busy_ways_i;
 
   // a way whose line has an unacknowledged clean copy is not a victim, because a second
   // write-back entry of the line and a clean acknowledge to a new line must not happen
@@ -263,12 +276,56 @@ module adl_miss_fill
       .capacity_o (choose_capacity)
   );
 
-  assign choose_do   = choose_any && choose_found && !victim_hold_i && busy_fresh;
-  assign rsv_valid_o = choose_do;
-  assign rsv_id_o    = fb_mshr_q[choose_fb];
-  assign rsv_way_o   = choose_way;
+  assign choose_do = choose_any && choose_found && !victim_hold_i && choose_fresh;
 
-  // victim engine: evict, copy a dirty victim, write the four rows
+  logic                rsv_valid_q;
+  logic [ MshrIdW-1:0] rsv_id_q;
+  logic [WayWidth-1:0] rsv_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsv_valid_q <= 1'b0;
+      rsv_id_q    <= '0;
+      rsv_way_q   <= '0;
+    end else begin
+      rsv_valid_q <= choose_do;
+      rsv_id_q    <= fb_mshr_q[choose_fb];
+      rsv_way_q   <= choose_way;
+    end
+  end
+
+  assign rsv_valid_o = rsv_valid_q;
+  assign rsv_id_o    = rsv_id_q;
+  assign rsv_way_o   = rsv_way_q;
+
+  // data port, registered one cycle ahead, with the snoop data read first on its way
+  logic                          port_req_q;
+  logic                          port_we_q;
+  logic [          WayWidth-1:0] port_way_q;
+  logic [DataMacroAddrWidth-1:0] port_row_q;
+  logic [           RowBits-1:0] port_wdata_q;
+  logic                          port_copy_q;
+  logic                          port_capture_q;
+  logic [             WbIdW-1:0] port_copy_idx_q;
+  logic [           NumWays-1:0] port_ways_q;
+  logic                          port_gnt;
+  logic                          port_req_d;
+  logic                          port_we_d;
+  logic [          WayWidth-1:0] port_way_d;
+  logic [DataMacroAddrWidth-1:0] port_row_d;
+  logic [           RowBits-1:0] port_wdata_d;
+  logic                          port_copy_d;
+
+  assign port_gnt = port_req_q && !(snp_data_req_i && (snp_data_way_i == port_way_q));
+
+  assign fill_data_req_o   = port_req_q;
+  assign fill_data_we_o    = port_we_q;
+  assign fill_data_way_o   = port_way_q;
+  assign fill_data_row_o   = port_row_q;
+  assign fill_data_wdata_o = port_wdata_q;
+  assign fill_resv_ways_o  = port_ways_q;
+
+  // victim engine: hold the way, judge the line, evict, copy a dirty victim, write the rows
   logic            [      FillNum-1:0]              victim_mask;
   logic            [      FillIdW-1:0]              victim_fb;
   logic                                             victim_any;
@@ -279,20 +336,27 @@ module adl_miss_fill
   logic                                             victim_upgrade;
   adl_line_state_t                                  victim_state;
   logic                                             victim_busy;
+  logic                                             victim_fresh;
   logic            [      NumWays-1:0]              victim_others;
   logic            [      NumWays-1:0]              victim_copy;
-  logic                                             evict_active;
-  logic                                             evict_rechoose;
-  logic                                             evict_valid;
-  logic                                             evict_dirty;
-  logic                                             evict_need_tag;
-  logic                                             evict_go;
-  logic                                             copy_active;
-  logic                                             write_active;
-  logic            [  RowSelWidth-1:0]              data_row;
-  logic                                             data_last;
   logic            [  RowsPerLine-1:0][RowBits-1:0] victim_rows;
   logic            [LineAddrWidth-1:0]              victim_line;
+  logic                                             evict_valid;
+  logic                                             evict_rechoose;
+  logic                                             evict_dirty;
+  logic                                             evict_need_tag;
+  logic                                             evict_ok;
+  logic                                             write_ok;
+  logic                                             eng_granted;
+  logic                                             eng_issue;
+  logic                                             eng_we;
+  logic            [  RowSelWidth-1:0]              eng_row;
+  logic                                             eng_hold;
+  logic                                             eng_go;
+  logic                                             eng_give_up;
+  logic                                             eng_rows_end;
+  victim_phase_e                                    phase_d;
+  logic            [  RowSelWidth-1:0]              row_d;
 
   assign victim_mask    = fb_valid_q & ~fb_rows_done_q;
   assign victim_any     = |victim_mask;
@@ -303,9 +367,11 @@ module adl_miss_fill
   assign victim_mshr    = fb_mshr_q[victim_fb];
   assign victim_upgrade = mshr_upgrade_i[victim_mshr];
   assign victim_state   = fill_state_i[victim_fb][victim_way];
-  assign victim_set_o   = victim_any ? victim_set : choose_set;
   assign victim_busy    = victim_busy_ways_i[victim_way];
+  assign victim_fresh   = busy_set_q == victim_set || !victim_busy_any_i;
   assign victim_line    = {fill_tag_rd_tags_i[victim_way], victim_set};
+  assign victim_rows    = fb_data_q[victim_fb];
+  assign focus_set      = victim_any ? victim_set : choose_set;
 
   always_comb begin
     victim_others = '0;
@@ -316,93 +382,185 @@ module adl_miss_fill
         victim_others[mshr_rsv_way_i[m]] = 1'b1;
       end
     end
+    for (int f = 0; f < FillNum; f++) begin
+      if (fb_valid_q[f] && fb_chosen_q[f] && (FillIdW'(f) != victim_fb) &&
+          (fb_set_q[f] == victim_set)) begin
+        victim_others[fb_way_q[f]] = 1'b1;
+      end
+    end
   end
 
   assign victim_copy = copy_ways(victim_set);
 
-  // The state is judged in the invalidate cycle, so a drain write that lands
-  // just before it turns the victim dirty and one in the same cycle is cancelled.
+  // The engine reads row 0 for one cycle before it judges the line. That access keeps
+  // drains and load reads off the way, so the state it judges cannot change under it
+  // except by a snoop, an abort or a commit, and the invalidation decided from it is
+  // registered. A row-buffer load may still set R in that cycle (see r_lost_q).
   // victim_hold stops the choice and the capacity request, not the eviction of a way
   // chosen before it. The hold is raised from the snoop conflicts of the same cycle,
   // which depend on the drain write an eviction cancels, so waiting here would close
   // a loop. Such a victim holds neither W nor, in adl-base, R, or it is given up here.
   always_comb begin
-    evict_active = victim_ready && (phase_q == VictimEvict);
     evict_valid = victim_state.mesi != MesiI;
-    evict_rechoose = evict_active && !victim_upgrade &&
+    evict_rechoose = !victim_upgrade &&
                      (victim_others[victim_way] || victim_copy[victim_way] || victim_state.w ||
                       (victim_state.r && !Cfg.SigEnable));
     evict_dirty = !victim_upgrade && (victim_state.mesi == MesiM);
     evict_need_tag = evict_dirty || (!victim_upgrade && evict_valid && victim_state.r);
-    evict_go       = evict_active && !evict_rechoose && !victim_busy && busy_fresh &&
-                     (!evict_need_tag || fb_tag_read_q[victim_fb]) &&
-                     (!evict_dirty || wb_free_avail_i);
-    copy_active = victim_ready && (phase_q == VictimCopy);
-    write_active = victim_ready && (phase_q == VictimWrite) && !victim_busy && busy_fresh;
+    write_ok = !victim_busy && victim_fresh;
+    evict_ok = !evict_rechoose && write_ok && (!evict_need_tag || fb_tag_read_q[victim_fb]) &&
+               (!evict_dirty || wb_free_avail_i);
   end
 
-  assign data_row  = evict_go ? '0 : row_q;
-  assign data_last = fill_data_gnt_i && (data_row == RowSelWidth'(RowsPerLine - 1));
+  assign eng_granted = port_gnt && !port_copy_q;
 
-  // clean-copy reads take the data port in cycles the victim engine leaves free
-  logic victim_port;
-  logic copy_port;
+  always_comb begin
+    phase_d      = phase_q;
+    row_d        = row_q;
+    eng_issue    = 1'b0;
+    eng_we       = 1'b0;
+    eng_row      = row_q;
+    eng_hold     = 1'b0;
+    eng_go       = 1'b0;
+    eng_give_up  = 1'b0;
+    eng_rows_end = 1'b0;
+    unique case (phase_q)
+      VictimEvict: begin
+        if (victim_ready) begin
+          if (victim_upgrade || (!evict_valid && !evict_rechoose)) begin
+            // nothing to evict: write the rows at once
+            if (victim_upgrade ? write_ok : evict_ok) begin
+              eng_go    = !victim_upgrade;
+              eng_issue = 1'b1;
+              eng_we    = 1'b1;
+              eng_row   = '0;
+              row_d     = '0;
+              phase_d   = VictimWrite;
+            end
+          end else if (evict_rechoose) begin
+            eng_give_up = 1'b1;
+          end else if (evict_ok) begin
+            eng_hold  = 1'b1;
+            eng_issue = 1'b1;
+            eng_row   = '0;
+            phase_d   = VictimJudge;
+          end
+        end
+      end
+      VictimJudge: begin
+        phase_d = VictimEvict;
+        if (!victim_ready) begin
+          phase_d = VictimEvict;
+        end else if (evict_rechoose) begin
+          eng_give_up = 1'b1;
+        end else if (evict_ok) begin
+          eng_go    = 1'b1;
+          eng_issue = 1'b1;
+          eng_we    = !evict_dirty;
+          eng_row   = '0;
+          row_d     = '0;
+          phase_d   = evict_dirty ? VictimCopy : VictimWrite;
+        end
+      end
+      VictimCopy: begin
+        eng_issue = 1'b1;
+        if (eng_granted) begin
+          if (row_q == RowSelWidth'(RowsPerLine - 1)) begin
+            eng_issue = write_ok;
+            eng_we    = 1'b1;
+            eng_row   = '0;
+            row_d     = '0;
+            phase_d   = VictimWrite;
+          end else begin
+            eng_row = row_q + 1'b1;
+            row_d   = row_q + 1'b1;
+          end
+        end
+      end
+      VictimWrite: begin
+        eng_we = 1'b1;
+        if (eng_granted) begin
+          if (row_q == RowSelWidth'(RowsPerLine - 1)) begin
+            eng_rows_end = 1'b1;
+            row_d        = '0;
+            phase_d      = VictimEvict;
+          end else begin
+            eng_issue = write_ok;
+            eng_row   = row_q + 1'b1;
+            row_d     = row_q + 1'b1;
+          end
+        end else begin
+          eng_issue = write_ok;
+        end
+      end
+    endcase
+  end
 
-  assign victim_port = evict_go || copy_active || write_active;
-  assign copy_port = copy_rd_req_i && !victim_port;
-  assign copy_rd_gnt_o = copy_port && fill_data_gnt_i;
+  // Clean-copy reads take the port in cycles the victim engine leaves free. The engine
+  // counts the rows it has read of the entry that adl_miss_wb offers, and the entry
+  // keeps that offer until its last row is captured.
+  logic [      WbIdW-1:0] copy_idx_q;
+  logic [RowSelWidth-1:0] copy_row_q;
+  logic                   copy_done_q;
+  logic                   copy_same;
+  logic                   copy_granted;
+  logic [RowSelWidth-1:0] copy_row;
+  logic                   copy_done;
+  logic                   copy_issue;
+  logic                   copy_live;
 
-  assign fill_data_req_o = victim_port || copy_port;
-  assign fill_data_we_o = evict_go ? !evict_dirty : write_active;
-  assign fill_data_way_o = victim_port ? victim_way : copy_rd_way_i;
-  assign fill_data_row_o = victim_port ? {victim_set, data_row} : {copy_rd_set_i, copy_rd_row_i};
-  assign victim_rows = fb_data_q[victim_fb];
-  assign fill_data_wdata_o = victim_rows[data_row];
+  assign copy_same    = copy_rd_req_i && (copy_rd_idx_i == copy_idx_q);
+  assign copy_granted = port_gnt && port_copy_q && (port_copy_idx_q == copy_rd_idx_i);
+  assign copy_row     = !copy_same ? '0 : copy_row_q + RowSelWidth'(copy_granted);
+  assign copy_done    = copy_same &&
+                        (copy_done_q ||
+                         (copy_granted && (copy_row_q == RowSelWidth'(RowsPerLine - 1))));
+  assign copy_issue   = copy_rd_req_i && !eng_issue && !copy_done;
+  assign copy_live    = copy_rd_req_i && (copy_rd_idx_i == port_copy_idx_q);
 
-  assign sig_insert_valid_o = evict_go && Cfg.SigEnable && !victim_upgrade && evict_valid &&
-                              victim_state.r;
-  assign sig_insert_line_o = victim_line;
-
-  // a dirty read-set victim leaves with WR_CLEAN, so the directory keeps this block
-  assign wb_alloc_valid_o = evict_go && evict_dirty;
-  assign wb_alloc_line_o = victim_line;
-  assign wb_alloc_clean_o = Cfg.SigEnable && victim_state.r;
-  assign wb_row_valid_o = capture_q;
-  assign wb_row_idx_o = capture_idx_q;
-  assign wb_row_sel_o = capture_row_q;
-  assign wb_row_data_o = fill_data_rdata_i;
+  always_comb begin
+    port_req_d   = eng_issue || copy_issue;
+    port_we_d    = eng_issue && eng_we;
+    port_way_d   = eng_issue ? victim_way : copy_rd_way_i;
+    port_row_d   = eng_issue ? {victim_set, eng_row} : {copy_rd_set_i, copy_row};
+    port_wdata_d = victim_rows[eng_row];
+    port_copy_d  = !eng_issue;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q       <= VictimEvict;
-      row_q         <= '0;
-      wb_idx_q      <= '0;
-      capture_q     <= 1'b0;
-      capture_idx_q <= '0;
-      capture_row_q <= '0;
-      capacity_q    <= 1'b0;
+      port_req_q      <= 1'b0;
+      port_we_q       <= 1'b0;
+      port_way_q      <= '0;
+      port_row_q      <= '0;
+      port_copy_q     <= 1'b0;
+      port_capture_q  <= 1'b0;
+      port_copy_idx_q <= '0;
+      port_ways_q     <= '0;
+      copy_idx_q      <= '0;
+      copy_row_q      <= '0;
+      copy_done_q     <= 1'b0;
     end else begin
-      capture_q <= fill_data_req_o && !fill_data_we_o && fill_data_gnt_i;
-      capture_idx_q <= !victim_port ? copy_rd_idx_i : evict_go ? wb_alloc_idx_i : wb_idx_q;
-      capture_row_q <= victim_port ? data_row : copy_rd_row_i;
-      capacity_q <= choose_any && !choose_found && choose_capacity && !victim_hold_i && !tx_abort_i &&
-                    busy_fresh;
-      if (evict_go) begin
-        phase_q <= evict_dirty ? VictimCopy : VictimWrite;
-        row_q   <= fill_data_gnt_i ? RowSelWidth'(1) : '0;
-        if (evict_dirty) begin
-          wb_idx_q <= wb_alloc_idx_i;
-        end
-      end else if ((copy_active || write_active) && fill_data_gnt_i) begin
-        row_q <= row_q + 1'b1;
-        if (data_last) begin
-          phase_q <= copy_active ? VictimWrite : VictimEvict;
-        end
+      port_req_q  <= port_req_d;
+      port_we_q   <= port_we_d;
+      port_way_q  <= port_way_d;
+      port_row_q  <= port_row_d;
+      port_copy_q <= port_copy_d;
+      // the read that holds the way before the judgement is not kept
+      port_capture_q <= port_req_d && !port_we_d && !(eng_issue && eng_hold);
+      port_ways_q <= port_req_d ? NumWays'(1) << port_way_d : '0;
+      if (copy_issue) begin
+        port_copy_idx_q <= copy_rd_idx_i;
       end
+      copy_idx_q  <= copy_rd_idx_i;
+      copy_row_q  <= copy_row;
+      copy_done_q <= copy_done;
     end
   end
 
-  assign victim_wants_o = evict_active && evict_dirty;
+  always_ff @(posedge clk_i) begin
+    port_wdata_q <= port_wdata_d;
+  end
 
   // tag engine: read the set, then write the tag once the rows are in
   logic [ FillNum-1:0] tag_mask;
@@ -414,7 +572,7 @@ module adl_miss_fill
   logic [WayWidth-1:0] tag_way;
   logic                install;
   logic                error_drop;
-  logic                error_inval;
+  logic                error_decide;
 
   assign tag_mask = fb_valid_q & ~fb_installed_q;
   assign tag_any = |tag_mask;
@@ -427,34 +585,169 @@ module adl_miss_fill
   assign fill_tag_rd_req_o = tag_any && !tag_error && !fb_tag_read_q[tag_fb];
   assign fill_tag_rd_set_o = tag_set;
 
-  // an upgrade keeps the r bit of the s copy it overwrites
-  assign fill_tag_wr_req_o   = tag_any && !tag_error && fb_tag_read_q[tag_fb] &&
-                               fb_rows_done_q[tag_fb];
-  assign fill_tag_wr_set_o = tag_set;
-  assign fill_tag_wr_way_o = tag_way;
-  assign fill_tag_wr_tag_o = line_tag(mshr_line_i[tag_mshr]);
-  assign fill_tag_wr_state_o = fb_state_q[tag_fb];
-  assign fill_tag_wr_r_o     = !tx_abort_i &&
-                               (mshr_txld_now_i[tag_mshr] || fill_state_i[tag_fb][tag_way].r);
+  // eviction, registered from the judging cycle
+  logic                     inval_valid_q;
+  logic [     SetWidth-1:0] inval_set_q;
+  logic [     WayWidth-1:0] inval_way_q;
+  logic                     inval_error_q;
+  logic [      FillIdW-1:0] inval_fb_q;
+  logic                     alloc_q;
+  logic [LineAddrWidth-1:0] alloc_line_q;
+  logic                     alloc_clean_q;
+  logic                     insert_q;
+
+  assign victim_inval_valid_o = inval_valid_q;
+  assign victim_inval_set_o   = inval_set_q;
+  assign victim_inval_way_o   = inval_way_q;
+
+  assign sig_insert_valid_o   = insert_q;
+  assign sig_insert_line_o    = alloc_line_q;
+
+  // a dirty read-set victim leaves with WR_CLEAN, so the directory keeps this block
+  assign wb_alloc_valid_o     = alloc_q;
+  assign wb_alloc_line_o      = alloc_line_q;
+  assign wb_alloc_clean_o     = alloc_clean_q;
+  assign wb_row_valid_o       = capture_q;
+  assign wb_row_idx_o         = capture_idx_q;
+  assign wb_row_sel_o         = capture_row_q;
+  assign wb_row_data_o        = fill_data_rdata_i;
+
+  // the last free write-back entry is kept from a clean copy while a dirty victim waits
+  assign victim_wants_o = (victim_ready && (phase_q inside {VictimEvict, VictimJudge}) &&
+                           evict_dirty) || alloc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q       <= VictimEvict;
+      row_q         <= '0;
+      wb_idx_q      <= '0;
+      capture_q     <= 1'b0;
+      capture_idx_q <= '0;
+      capture_row_q <= '0;
+      capacity_q    <= 1'b0;
+      inval_valid_q <= 1'b0;
+      inval_set_q   <= '0;
+      inval_way_q   <= '0;
+      inval_error_q <= 1'b0;
+      inval_fb_q    <= '0;
+      alloc_q       <= 1'b0;
+      alloc_line_q  <= '0;
+      alloc_clean_q <= 1'b0;
+      insert_q      <= 1'b0;
+    end else begin
+      phase_q <= phase_d;
+      row_q   <= row_d;
+      if (alloc_q) begin
+        wb_idx_q <= wb_alloc_idx_i;
+      end
+      // a copy read whose entry an abort dropped is not captured
+      capture_q <= port_gnt && port_capture_q && (!port_copy_q || copy_live);
+      capture_idx_q <= port_copy_q ? port_copy_idx_q : alloc_q ? wb_alloc_idx_i : wb_idx_q;
+      capture_row_q <= port_row_q[RowSelWidth-1:0];
+      capacity_q <= choose_any && !choose_found && choose_capacity && !victim_hold_i &&
+                    !tx_abort_i && choose_fresh;
+      inval_valid_q <= (eng_go && evict_valid) || error_decide;
+      inval_set_q <= eng_go ? victim_set : tag_set;
+      inval_way_q <= eng_go ? victim_way : tag_way;
+      inval_error_q <= error_decide;
+      inval_fb_q <= tag_fb;
+      alloc_q <= eng_go && evict_dirty;
+      if (eng_go) begin
+        alloc_line_q  <= victim_line;
+        alloc_clean_q <= Cfg.SigEnable && victim_state.r;
+      end
+      // an insert after the abort edge would belong to no transaction
+      insert_q <= eng_go && Cfg.SigEnable && evict_valid && victim_state.r && !tx_abort_i;
+    end
+  end
+
+  // The tag write leaves from flops and is offered again until it is granted, with its
+  // R bit taken afresh each cycle. An upgrade keeps the r bit of the s copy it overwrites.
+  logic            tw_req_q;
+  logic [SetWidth-1:0] tw_set_q;
+  logic [WayWidth-1:0] tw_way_q;
+  logic [TagWidth-1:0] tw_tag_q;
+  adl_mesi_e       tw_state_q;
+  logic            tw_r_q;
+  logic            done_install;
+
+  assign done_install = tw_req_q && fill_tag_wr_gnt_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tw_req_q   <= 1'b0;
+      tw_set_q   <= '0;
+      tw_way_q   <= '0;
+      tw_tag_q   <= '0;
+      tw_state_q <= MesiI;
+      tw_r_q     <= 1'b0;
+    end else begin
+      tw_req_q   <= tw_req_q ? !fill_tag_wr_gnt_i :
+                               tag_any && !tag_error && fb_tag_read_q[tag_fb] && fb_rows_done_q[tag_fb];
+      tw_set_q   <= tag_set;
+      tw_way_q   <= tag_way;
+      tw_tag_q   <= line_tag(mshr_line_i[tag_mshr]);
+      tw_state_q <= fb_state_q[tag_fb];
+      tw_r_q     <= !tx_abort_i &&
+                    (mshr_txld_now_i[tag_mshr] ||
+                     ((fill_state_i[tag_fb][tag_way].mesi != MesiI) && fill_state_i[tag_fb][tag_way].r));
+    end
+  end
+
+  assign fill_tag_wr_req_o   = tw_req_q;
+  assign fill_tag_wr_set_o   = tw_set_q;
+  assign fill_tag_wr_way_o   = tw_way_q;
+  assign fill_tag_wr_tag_o   = tw_tag_q;
+  assign fill_tag_wr_state_o = tw_state_q;
+  assign fill_tag_wr_r_o     = tw_r_q;
 
   // An errored upgrade drops its S copy, because the home node no longer lists this
-  // block for the line. It shares the invalidate port with the victim engine.
+  // block for the line. It shares the registered invalidate port with the victim engine.
   assign error_drop = tag_any && tag_error && mshr_upgrade_i[tag_mshr] &&
                       (fill_state_i[tag_fb][tag_way].mesi != MesiI);
-  assign error_inval = error_drop && !evict_go;
+  assign error_decide = error_drop && !eng_go;
 
-  assign install = (tag_any && tag_error && (!error_drop || error_inval)) ||
-                   (fill_tag_wr_req_o && fill_tag_wr_gnt_i);
+  assign install = (tag_any && tag_error && (!error_drop || error_decide)) || done_install;
 
-  assign victim_inval_valid_o = (evict_go && !victim_upgrade && evict_valid) || error_inval;
-  assign victim_inval_set_o = evict_go ? victim_set : tag_set;
-  assign victim_inval_way_o = evict_go ? victim_way : tag_way;
+  // A mark taken after the R bit of the tag write was registered, by a load that joins
+  // in the write cycle or touches the S copy just before it, or R set on a victim in its
+  // judging cycle by a load served from the row buffer, is not in the line. The
+  // transaction then aborts with a capacity cause, one cycle later.
+  logic               install_q;
+  logic               install_r_q;
+  logic [MshrIdW-1:0] install_mshr_q;
+  logic               r_lost;
+  logic               r_lost_q;
+
+  always_comb begin
+    r_lost = done_install && !tw_r_q && (fill_state_i[tag_fb][tag_way].mesi != MesiI) &&
+             fill_state_i[tag_fb][tag_way].r;
+    r_lost |= install_q && !install_r_q && mshr_txld_now_i[install_mshr_q];
+    r_lost |= inval_valid_q && !inval_error_q && !Cfg.SigEnable &&
+              fill_state_i[victim_fb][victim_way].r;
+    r_lost |= inval_valid_q && !inval_error_q && Cfg.SigEnable && !insert_q &&
+              fill_state_i[victim_fb][victim_way].r;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_q      <= 1'b0;
+      install_r_q    <= 1'b0;
+      install_mshr_q <= '0;
+      r_lost_q       <= 1'b0;
+    end else begin
+      install_q      <= done_install;
+      install_r_q    <= tw_r_q;
+      install_mshr_q <= tag_mshr;
+      r_lost_q       <= r_lost && !victim_hold_i && !tx_abort_i;
+    end
+  end
 
   assign install_valid_o = install;
   assign install_id_o = tag_mshr;
 
+
   // completion
-  logic               done_install;
   logic [FillNum-1:0] ack_hold;
   logic [FillNum-1:0] ack_mask;
   logic [FillIdW-1:0] ack_fb;
@@ -465,8 +758,6 @@ module adl_miss_fill
 
   // the stores waiting on an E grant drain while the mshr still reserves the way, and
   // COMP_ACK waits for them, because the home node may hand the line on at COMP_ACK
-  assign done_install = fill_tag_wr_req_o && fill_tag_wr_gnt_i;
-
   always_comb begin
     for (int f = 0; f < FillNum; f++) begin
       ack_hold[f] = !fb_error_q[f] && (fb_state_q[f] != MesiS) && sb_mshr_wait_i[fb_mshr_q[f]];
@@ -525,7 +816,8 @@ module adl_miss_fill
   // where the commit wins as it does over a capacity eviction.
   logic error_read_set;
 
-  assign error_read_set = error_inval && fill_state_i[tag_fb][tag_way].r && !victim_hold_i;
+  assign error_read_set = inval_error_q && fill_state_i[inval_fb_q][inval_way_q].r &&
+                          !victim_hold_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -535,7 +827,7 @@ module adl_miss_fill
     end
   end
 
-  assign capacity_abort_o = capacity_q || error_abort_q;
+  assign capacity_abort_o = capacity_q || error_abort_q || r_lost_q;
 
   // drains must not upgrade into a way chosen as a victim and not yet evicted
   always_comb begin
@@ -582,13 +874,13 @@ module adl_miss_fill
         fb_chosen_q[choose_fb] <= 1'b1;
         fb_way_q[choose_fb]    <= choose_way;
       end
-      if (evict_rechoose) begin
+      if (eng_give_up) begin
         fb_chosen_q[victim_fb] <= 1'b0;
       end
-      if (evict_go) begin
+      if (eng_go) begin
         fb_evicted_q[victim_fb] <= 1'b1;
       end
-      if (write_active && data_last) begin
+      if (eng_rows_end) begin
         fb_rows_done_q[victim_fb] <= 1'b1;
       end
       if (fill_tag_rd_req_o && fill_tag_rd_gnt_i) begin
@@ -670,7 +962,7 @@ module adl_miss_fill
 
   a_error_inval_shared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !error_inval || (mshr_rsv_valid_i[tag_mshr] && (mshr_rsv_way_i[tag_mshr] == tag_way) &&
+    !error_decide || (mshr_rsv_valid_i[tag_mshr] && (mshr_rsv_way_i[tag_mshr] == tag_way) &&
                      (fill_state_i[tag_fb][tag_way].mesi == MesiS)));
 
   a_ack_stable :
@@ -699,9 +991,23 @@ module adl_miss_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !free_valid_o || fb_acked_q[free_fb] || (ack_now && (ack_fb == free_fb)));
 
+  // a row write is decided on the busy ways of the cycle before it
+  logic [NumWays-1:0] busy_past_q;
+  logic               fresh_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_past_q  <= '0;
+      fresh_past_q <= 1'b1;
+    end else begin
+      busy_past_q  <= victim_busy_ways_i;
+      fresh_past_q <= victim_fresh;
+    end
+  end
+
   a_no_write_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(fill_data_req_o && fill_data_we_o) || !victim_busy_ways_i[fill_data_way_o]);
+    !(fill_data_req_o && fill_data_we_o) || (!busy_past_q[fill_data_way_o] && fresh_past_q));
 
   a_tag_write_after_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -709,13 +1015,35 @@ module adl_miss_fill
 
   a_upgrade_way_shared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(evict_go && victim_upgrade) || (victim_state.mesi == MesiS) ||
-    (victim_state.mesi == MesiI));
+    !(phase_q == VictimEvict && victim_ready && victim_upgrade && eng_issue) ||
+    (victim_state.mesi == MesiS) || (victim_state.mesi == MesiI));
 
   a_victim_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !evict_go ||
-    (mshr_rsv_valid_i[victim_mshr] && (mshr_rsv_way_i[victim_mshr] == victim_way)));
+    !eng_go ||
+    (mshr_rsv_valid_i[victim_mshr] && (mshr_rsv_way_i[victim_mshr] == victim_way)) ||
+    (rsv_valid_q && (rsv_id_q == victim_mshr) && (rsv_way_q == victim_way)));
+
+  a_resv_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_resv_ways_o == (fill_data_req_o ? NumWays'(1) << fill_data_way_o : '0));
+
+  // the way is held from the judging cycle through the invalidation
+  logic [NumWays-1:0] resv_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_past_q <= '0;
+    end else begin
+      resv_past_q <= fill_resv_ways_o;
+    end
+  end
+
+  a_victim_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    victim_inval_valid_o && !inval_error_q |->
+    fill_resv_ways_o[victim_inval_way_o] && resv_past_q[victim_inval_way_o] &&
+    fill_data_row_o[DataMacroAddrWidth-1:RowSelWidth] == victim_inval_set_o);
 
   a_engine_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -724,11 +1052,11 @@ module adl_miss_fill
   // victims, holds and capacity requests
   a_victim_unmarked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(evict_go && !victim_upgrade && evict_valid) ||
+    !(eng_go && evict_valid) ||
     (!victim_state.w && (Cfg.SigEnable || !victim_state.r)));
 
   a_victim_no_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !evict_go || !victim_copy[victim_way]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !eng_go || !victim_copy[victim_way]);
 
   a_hold_no_choice :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(victim_hold_i && choose_do));
@@ -750,16 +1078,12 @@ module adl_miss_fill
       !victim_hold_i && !tx_abort_i
   ));
 
-  a_no_r_at_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(fill_tag_wr_req_o && fill_tag_wr_r_o && tx_abort_i));
-
   a_wr_clean_read_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(wb_alloc_valid_o && wb_alloc_clean_o) || (Cfg.SigEnable && victim_state.r));
+    !(wb_alloc_valid_o && wb_alloc_clean_o) || Cfg.SigEnable);
 
   a_copy_read_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !copy_port || !fill_data_we_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(port_req_q && port_copy_q) || !port_we_q);
 
   c_capacity_request :
   cover property (@(posedge clk_i) disable iff (!rst_ni) capacity_q);
@@ -779,13 +1103,19 @@ module adl_miss_fill
 
   c_error_read_set_held :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    error_inval && fill_state_i[tag_fb][tag_way].r && victim_hold_i);
+    inval_error_q && fill_state_i[inval_fb_q][inval_way_q].r && victim_hold_i);
 
   c_rechoose_copy :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) evict_rechoose && victim_copy[victim_way]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) eng_give_up && victim_copy[victim_way]);
 
   c_read_set_victim :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) evict_go && evict_valid && victim_state.r);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) eng_go && evict_valid && victim_state.r);
+
+  c_judge_give_up :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) phase_q == VictimJudge && eng_give_up);
+
+  c_r_lost :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) r_lost_q);
 
   c_dirty_read_set_victim :
   cover property (@(posedge clk_i) disable iff (!rst_ni) wb_alloc_valid_o && wb_alloc_clean_o);
@@ -795,7 +1125,7 @@ module adl_miss_fill
     fill_tag_wr_req_o && fill_tag_wr_gnt_i && fill_tag_wr_r_o);
 
   c_copy_read_waits :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) copy_rd_req_i && victim_port);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) copy_rd_req_i && eng_issue);
 
   function automatic logic [FillNum-1:0] fb_mshr_match(input logic [MshrIdW-1:0] id);
     for (int f = 0; f < FillNum; f++) begin
@@ -825,7 +1155,7 @@ module adl_miss_fill
     fill_valid_i && fill_i.error && mshr_upgrade_i[arrive_mshr]);
 
   c_fill_error_drop_shared :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) error_inval);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) error_decide);
 
   // completion ack
   c_comp_ack_held :

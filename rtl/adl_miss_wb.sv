@@ -35,8 +35,6 @@ module adl_miss_wb
     output logic [        WbIdW-1:0]               copy_rd_idx_o,
     output logic [     SetWidth-1:0]               copy_rd_set_o,
     output logic [     WayWidth-1:0]               copy_rd_way_o,
-    output logic [  RowSelWidth-1:0]               copy_rd_row_o,
-    input  logic                                   copy_rd_gnt_i,
     output logic [        WbNum-1:0]               copy_pending_o,
     output logic [        WbNum-1:0][WayWidth-1:0] copy_way_o,
     output logic                                   clean_ack_valid_o,
@@ -94,7 +92,6 @@ module adl_miss_wb
   logic [WbNum-1:0]                    clean_q;
   logic [WbNum-1:0]                    copy_q;
   logic [WbNum-1:0][     WayWidth-1:0] copy_way_q;
-  logic [WbNum-1:0][  RowSelWidth-1:0] copy_row_q;
   logic [WbNum-1:0]                    copy_read_q;
   logic [WbNum-1:0][     LineBits-1:0] data_q;
 
@@ -139,15 +136,18 @@ module adl_miss_wb
   assign copy_take_o = dr_clean_valid_i && dr_clean_ready_o && !tx_abort_i;
   assign dr_clean_busy_o = dr_d1_valid_i && |d1_match;
 
-  // copy reads, one entry at a time in index order
+  // Copy reads, one entry at a time. The entry offered stays until its last row is
+  // captured, because the fill engine counts the rows it has read of it.
   logic [WbIdW-1:0] copy_rd_idx;
+  logic             copy_lock_q;
+  logic [WbIdW-1:0] copy_lock_idx_q;
 
-  assign copy_rd_idx   = lowest_wb(copy_read_mask);
+  assign copy_rd_idx   = (copy_lock_q && copy_read_mask[copy_lock_idx_q]) ? copy_lock_idx_q :
+                                                                           lowest_wb(copy_read_mask);
   assign copy_rd_req_o = |copy_read_mask;
   assign copy_rd_idx_o = copy_rd_idx;
   assign copy_rd_set_o = line_set(line_q[copy_rd_idx]);
   assign copy_rd_way_o = copy_way_q[copy_rd_idx];
-  assign copy_rd_row_o = copy_row_q[copy_rd_idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,9 +160,12 @@ module adl_miss_wb
       clean_q     <= '0;
       copy_q      <= '0;
       copy_way_q  <= '0;
-      copy_row_q  <= '0;
       copy_read_q <= '0;
+      copy_lock_q <= 1'b0;
+      copy_lock_idx_q <= '0;
     end else begin
+      copy_lock_q     <= |copy_read_mask;
+      copy_lock_idx_q <= copy_rd_idx;
       for (int k = 0; k < WbNum; k++) begin
         if (ack_mask[k]) begin
           acked_q[k] <= 1'b1;
@@ -180,11 +183,9 @@ module adl_miss_wb
         if (row_valid_i && (row_idx_i == WbIdW'(k)) && valid_q[k]) begin
           rows_q[k][row_sel_i] <= 1'b1;
         end
-        if (copy_rd_req_o && copy_rd_gnt_i && (copy_rd_idx == WbIdW'(k))) begin
-          copy_row_q[k] <= copy_row_q[k] + 1'b1;
-          if (copy_row_q[k] == RowSelWidth'(RowsPerLine - 1)) begin
-            copy_read_q[k] <= 1'b1;
-          end
+        if (row_valid_i && (row_idx_i == WbIdW'(k)) && valid_q[k] && copy_q[k] &&
+            (row_sel_i == RowSelWidth'(RowsPerLine - 1))) begin
+          copy_read_q[k] <= 1'b1;
         end
       end
       if (alloc_valid_i) begin
@@ -207,7 +208,6 @@ module adl_miss_wb
         clean_q[copy_idx_o]     <= 1'b1;
         copy_q[copy_idx_o]      <= 1'b1;
         copy_way_q[copy_idx_o]  <= dr_clean_way_i;
-        copy_row_q[copy_idx_o]  <= '0;
         copy_read_q[copy_idx_o] <= 1'b0;
       end
     end

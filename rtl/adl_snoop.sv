@@ -43,6 +43,7 @@ module adl_snoop
     output logic [          WayWidth-1:0] snp_data_way_o,
     output logic [DataMacroAddrWidth-1:0] snp_data_row_o,
     input  logic [           RowBits-1:0] snp_data_rdata_i,
+    output logic [           NumWays-1:0] snp_resv_ways_o,
 
     // pipe
     input  logic                     dr_d1_valid_i,
@@ -395,36 +396,94 @@ module adl_snoop
   end
 
   // line reads from the data array, one entry at a time, four rows each
+  // The read of the next cycle is chosen here and registered, so the way and row leave
+  // from flops and the other units can reserve the way from them.
+  entry_mask_t                   line_done;
+  entry_mask_t                   line_next;
   entry_mask_t                   line_pick;
   entry_idx_t                    line_entry;
-  logic        [RowSelWidth-1:0] rd_row_q;
   logic                          line_last;
+  logic                          rd_req_d;
+  entry_idx_t                    rd_entry_d;
+  logic        [   WayWidth-1:0] rd_way_d;
+  logic        [   SetWidth-1:0] rd_set_d;
+  logic        [RowSelWidth-1:0] rd_row_d;
+  logic                          rd_req_q;
+  entry_idx_t                    rd_entry_q;
+  logic        [   WayWidth-1:0] rd_way_out_q;
+  logic        [   SetWidth-1:0] rd_set_out_q;
+  logic        [RowSelWidth-1:0] rd_row_q;
+  logic        [    NumWays-1:0] resv_q;
   logic                          ret_valid_q;
   entry_idx_t                    ret_entry_q;
   logic        [RowSelWidth-1:0] ret_row_q;
 
-  assign line_pick      = oldest(line_rd_q, older_q);
-  assign line_entry     = entry_index(line_pick);
-  assign line_last      = rd_row_q == RowSelWidth'(RowsPerLine - 1);
-  assign snp_data_req_o = |line_rd_q;
-  assign snp_data_way_o = rd_way_q[line_entry];
-  assign snp_data_row_o = {rd_set_q[line_entry], rd_row_q};
+  assign line_last = rd_row_q == RowSelWidth'(RowsPerLine - 1);
+
+  always_comb begin
+    line_done = '0;
+    if (rd_req_q && line_last) begin
+      line_done[rd_entry_q] = 1'b1;
+    end
+    line_next = line_rd_q & ~line_done;
+    if (s1_valid_q && s1_line_data) begin
+      line_next[s1_entry_q] = 1'b1;
+    end
+  end
+
+  assign line_pick  = oldest(line_next, older_q);
+  assign line_entry = entry_index(line_pick);
+
+  always_comb begin
+    rd_req_d   = rd_req_q;
+    rd_entry_d = rd_entry_q;
+    rd_way_d   = rd_way_out_q;
+    rd_set_d   = rd_set_out_q;
+    rd_row_d   = rd_row_q + 1'b1;
+    if (!rd_req_q || line_last) begin
+      rd_req_d   = |line_next;
+      rd_entry_d = line_entry;
+      rd_row_d   = '0;
+      if (s1_valid_q && s1_line_data && line_entry == s1_entry_q) begin
+        rd_way_d = s1_way;
+        rd_set_d = s1_set;
+      end else begin
+        rd_way_d = rd_way_q[line_entry];
+        rd_set_d = rd_set_q[line_entry];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_row_q    <= '0;
-      ret_valid_q <= 1'b0;
-      ret_entry_q <= '0;
-      ret_row_q   <= '0;
+      rd_req_q     <= 1'b0;
+      rd_entry_q   <= '0;
+      rd_way_out_q <= '0;
+      rd_set_out_q <= '0;
+      rd_row_q     <= '0;
+      resv_q       <= '0;
+      ret_valid_q  <= 1'b0;
+      ret_entry_q  <= '0;
+      ret_row_q    <= '0;
     end else begin
-      ret_valid_q <= snp_data_req_o;
-      if (snp_data_req_o) begin
-        rd_row_q    <= rd_row_q + 1'b1;
-        ret_entry_q <= line_entry;
+      rd_req_q     <= rd_req_d;
+      rd_entry_q   <= rd_entry_d;
+      rd_way_out_q <= rd_way_d;
+      rd_set_out_q <= rd_set_d;
+      rd_row_q     <= rd_row_d;
+      resv_q       <= rd_req_d ? NumWays'(1) << rd_way_d : '0;
+      ret_valid_q  <= rd_req_q;
+      if (rd_req_q) begin
+        ret_entry_q <= rd_entry_q;
         ret_row_q   <= rd_row_q;
       end
     end
   end
+
+  assign snp_data_req_o  = rd_req_q;
+  assign snp_data_way_o  = rd_way_out_q;
+  assign snp_data_row_o  = {rd_set_out_q, rd_row_q};
+  assign snp_resv_ways_o = resv_q;
 
   // The busy ways leave from a flop and answer the set given one cycle earlier. They
   // hold the lines still to be read and the line that s1 decides to read in that cycle.
@@ -570,7 +629,7 @@ module adl_snoop
         end
 
         // data
-        if (snp_data_req_o && line_last && line_pick[e]) begin
+        if (line_done[e]) begin
           line_rd_q[e] <= 1'b0;
         end
         if (ret_valid_q && ret_row_q == RowSelWidth'(RowsPerLine - 1) &&
@@ -673,6 +732,15 @@ module adl_snoop
     assert property (@(posedge clk_i) disable iff (!rst_ni) line_rd_q[e] |-> !wb_rd_q[e])
     else $error("snoop data from both the line and a write-back entry");
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_resv_ways_o == (snp_data_req_o ? NumWays'(1) << snp_data_way_o : '0))
+  else $error("snoop reservation differs from the snoop data read");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_data_req_o |-> line_rd_q[rd_entry_q] && rd_set_q[rd_entry_q] == rd_set_out_q &&
+                       rd_way_q[rd_entry_q] == rd_way_out_q)
+  else $error("snoop data read of an entry with no line to read");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) snp_valid_i |-> !(&busy_q))
   else $error("snoop received without a free entry");

@@ -58,8 +58,9 @@ module fv_miss
     input logic                             fill_tag_rd_gnt_i,
     input logic [NumWays-1:0][TagWidth-1:0] fill_tag_rd_tags_i,
     input logic                             fill_tag_wr_gnt_i,
-    input logic                             fill_data_gnt_i,
     input logic [RowBits-1:0]               fill_data_rdata_i,
+    input logic                             snp_data_req_i,
+    input logic [WayWidth-1:0]              snp_data_way_i,
 
     input logic         [LineAddrWidth-1:0] snp_miss_line_i,
     input logic         [        WbIdW-1:0] snp_wb_rd_id_i,
@@ -113,6 +114,7 @@ module fv_miss
   logic          [          WayWidth-1:0] fill_data_way;
   logic          [DataMacroAddrWidth-1:0] fill_data_row;
   logic          [           RowBits-1:0] fill_data_wdata;
+  logic          [           NumWays-1:0] fill_resv_ways;
   logic                                   snp_wb_hit;
   logic          [             WbIdW-1:0] snp_wb_id;
   logic                                   snp_mshr_hit;
@@ -211,8 +213,10 @@ module fv_miss
       .fill_data_way_o     (fill_data_way),
       .fill_data_row_o     (fill_data_row),
       .fill_data_wdata_o   (fill_data_wdata),
-      .fill_data_gnt_i     (fill_data_gnt_i),
       .fill_data_rdata_i   (fill_data_rdata_i),
+      .fill_resv_ways_o    (fill_resv_ways),
+      .snp_data_req_i      (snp_data_req_i),
+      .snp_data_way_i      (snp_data_way_i),
       .snp_miss_line_i     (snp_miss_line_i),
       .snp_wb_hit_o        (snp_wb_hit),
       .snp_wb_id_o         (snp_wb_id),
@@ -527,7 +531,7 @@ module fv_miss
 
   if (Progress) begin : gen_progress
     fv_assume u_grants (
-        .cond_i(fill_tag_rd_gnt_i && fill_tag_wr_gnt_i && fill_data_gnt_i &&
+        .cond_i(fill_tag_rd_gnt_i && fill_tag_wr_gnt_i && !snp_data_req_i &&
                                 comp_ack_ready_i && fill_rsp_ready_i)
     );
     fv_assume u_no_holds (

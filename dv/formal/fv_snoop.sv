@@ -66,6 +66,7 @@ module fv_snoop
   logic                                    snp_data_req;
   logic         [            WayWidth-1:0] snp_data_way;
   logic         [  DataMacroAddrWidth-1:0] snp_data_row;
+  logic         [             NumWays-1:0] snp_resv_ways;
   logic                                    snp_s2_valid;
   logic         [            SetWidth-1:0] snp_s2_set;
   logic         [            WayWidth-1:0] snp_s2_way;
@@ -116,6 +117,7 @@ module fv_snoop
       .snp_data_way_o    (snp_data_way),
       .snp_data_row_o    (snp_data_row),
       .snp_data_rdata_i  (snp_data_rdata_i),
+      .snp_resv_ways_o   (snp_resv_ways),
       .dr_d1_valid_i     (dr_d1_valid_i),
       .dr_d1_line_i      (dr_d1_line_i),
       .dr_d1_tx_i        (dr_d1_tx_i),
@@ -434,6 +436,12 @@ module fv_snoop
   fv_assert p_write_set_rsp (
       .rst_ni(rst_ni),
       .cond_i(!(watch_rsp && watch_w_line_q) || (rsp.state == MesiI && !rsp.data))
+  );
+
+  // the reserved ways are those of the data read of the same cycle
+  fv_assert p_resv_read (
+      .rst_ni(rst_ni),
+      .cond_i(snp_resv_ways == (snp_data_req ? NumWays'(1) << snp_data_way : '0))
   );
 
   // reachability of the cases above

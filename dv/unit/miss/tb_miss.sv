@@ -129,6 +129,9 @@ module tb_miss_bench
   logic            [           MshrIdW-1:0]               comp_ack_id;
   logic                                                   comp_ack_ready;
   logic            [          SetWidth-1:0]               victim_set;
+  logic            [           NumWays-1:0]               fill_resv_ways;
+  logic                                                   snp_rd_drv;
+  logic            [          WayWidth-1:0]               snp_way_drv;
   logic            [           NumWays-1:0]               busy_drv;
   logic                                                   busy_any_drv;
   logic                                                   dr_d1_valid;
@@ -153,11 +156,11 @@ module tb_miss_bench
   // grant and ready randomisation, decided one edge ahead
   logic                                                   tag_rd_free;
   logic                                                   tag_wr_free;
-  logic                                                   data_free;
 
   assign fill_tag_rd_gnt = fill_tag_rd_req && tag_rd_free;
   assign fill_tag_wr_gnt = fill_tag_wr_req && tag_wr_free;
-  assign fill_data_gnt   = fill_data_req && data_free;
+  // the data grant that adl_data gives the fill engine: the snoop read goes first on its way
+  assign fill_data_gnt   = fill_data_req && !(snp_rd_drv && (snp_way_drv == fill_data_way));
 
   // set-indexed reads of adl_tag
   always_comb begin
@@ -234,8 +237,10 @@ module tb_miss_bench
       .fill_data_way_o     (fill_data_way),
       .fill_data_row_o     (fill_data_row),
       .fill_data_wdata_o   (fill_data_wdata),
-      .fill_data_gnt_i     (fill_data_gnt),
       .fill_data_rdata_i   (rdata_drv),
+      .fill_resv_ways_o    (fill_resv_ways),
+      .snp_data_req_i      (snp_rd_drv),
+      .snp_data_way_i      (snp_way_drv),
       .snp_miss_line_i     (snp_miss_line),
       .snp_wb_hit_o        (snp_wb_hit),
       .snp_wb_id_o         (snp_wb_id),
@@ -450,6 +455,9 @@ module tb_miss_bench
   bit        wb_expect        [ line_t];
   int        fill_count       [ line_t];
   bit        tx_mark          [ line_t];
+  bit        error_lines      [ line_t];
+  int        mark_cycle       [ line_t];
+  int        r_cycle          [NumSets][NumWays];
   int        wb_id_of         [ line_t];
 
   // pipe model
@@ -540,7 +548,12 @@ module tb_miss_bench
   bit                         hold_q1;
   bit                         active_q1;
   logic       [SetWidth-1:0]  victim_set_q1;
+  logic       [SetWidth-1:0]  victim_set_q2;
+  logic       [ NumWays-1:0]  busy_q1;
+  bit                         busy_any_q1;
+  logic       [ NumWays-1:0]  resv_q1;
   bit                         stale_q1;
+  bit                         lost_join_q;
   bit                         abort_q1;
   bit                         snp_expect_valid;
   adl_fab_dat_t               snp_expect;
@@ -555,6 +568,8 @@ module tb_miss_bench
   int                         stat_sig_inserts;
   int                         stat_busy_cycles;
   int                         stat_r_victims;
+  int                         stat_held_loads;
+  int                         stat_lost_r;
 
   function automatic bit chance(input int pct);
     return $urandom_range(99, 0) < pct;
@@ -627,7 +642,17 @@ module tb_miss_bench
     hold_q1                = 1'b0;
     active_q1              = 1'b0;
     victim_set_q1          = '0;
+    victim_set_q2          = '0;
+    busy_q1                = '0;
+    busy_any_q1            = 1'b0;
+    resv_q1                = '0;
     stale_q1               = 1'b0;
+    lost_join_q            = 1'b0;
+    mark_cycle.delete();
+    error_lines.delete();
+    for (int s = 0; s < NumSets; s++) begin
+      for (int w = 0; w < NumWays; w++) r_cycle[s][w] = -100;
+    end
     abort_q1               = 1'b0;
     snp_expect_valid       = 1'b0;
     tx_cmd                 = 0;
@@ -672,7 +697,7 @@ module tb_miss_bench
     if (wb_reading && snp_wb_rd_ready) begin
       if (snp_wb_rd_data != wb_read_data) fail("write-back entry read for a snoop");
     end
-    if (victim_hold && dut.u_fill.rsv_valid_o) fail("victim chosen while victim choice is held");
+    if (victim_hold && dut.u_fill.choose_do) fail("victim chosen while victim choice is held");
 
     // capacity requests: a fill error under a live transactional store, or a fill whose
     // choosable ways all hold read- or write-set lines (in the cycle before)
@@ -721,13 +746,26 @@ module tb_miss_bench
              "tx_busy low while a transactional store waits on mshr %0d", store_buffer[i].id));
       end
     end
-    if (fill_data_req && fill_data_we && busy_drv[fill_data_way]) fail("write to a busy way");
+    // A row write leaves from a flop, decided on the busy ways of the cycle before. The
+    // driven busy ways answer the set that victim_set named in the cycle before them,
+    // and while the flag is high nothing acts on them for another set.
+    if (fill_data_req && fill_data_we && busy_q1[fill_data_way]) fail("write to a busy way");
+    if (fill_data_req && fill_data_we && busy_any_q1 &&
+        (fill_data_row[DataMacroAddrWidth-1:RowSelWidth] != victim_set_q2)) begin
+      fail("row written on busy ways of another set");
+    end
+    stale = busy_any_drv && (dut.u_fill.choose_set != victim_set_q1);
+    if (stale && dut.u_fill.choose_do) fail("victim chosen on busy ways of another set");
 
-    // The driven busy ways answer the set of the previous cycle. While the flag is
-    // high, a new set must wait a cycle before a choice or a row write.
-    stale = busy_any_drv && (victim_set != victim_set_q1);
-    if (stale && dut.u_fill.rsv_valid_o) fail("victim chosen on busy ways of another set");
-    if (stale && fill_data_req && fill_data_we) fail("row written on busy ways of another set");
+    // the reservation names the way of the access, and a victim's way is held from the
+    // cycle before its invalidation, so nothing writes a row that its copy has read
+    if (fill_resv_ways != (fill_data_req ? NumWays'(1) << fill_data_way : '0)) begin
+      fail("fill_resv_ways differs from the fill access");
+    end
+    if (victim_inval_valid && !dut.u_fill.inval_error_q &&
+        !(resv_q1[victim_inval_way] && fill_resv_ways[victim_inval_way])) begin
+      fail("victim way not held from the cycle before its invalidation");
+    end
 
     // outside victim_set the data port only reads the line of a clean copy
     if (fill_data_req && (fill_data_row[DataMacroAddrWidth-1:RowSelWidth] != victim_set)) begin
@@ -739,7 +777,11 @@ module tb_miss_bench
     end
     hold_q1       = victim_hold;
     active_q1     = tx_active;
+    victim_set_q2 = victim_set_q1;
     victim_set_q1 = victim_set;
+    busy_q1       = busy_drv;
+    busy_any_q1   = busy_any_drv;
+    resv_q1       = fill_resv_ways;
     stale_q1      = stale;
     abort_q1      = tx_abort;
   endfunction
@@ -1043,6 +1085,7 @@ module tb_miss_bench
     int id;
     bit error_drop;
     bit expect_r;
+    bit lost_join;
     line_t victim_line;
     adl_line_state_t victim_state;
     for (int s = 0; s < NumSets; s++) begin
@@ -1050,6 +1093,13 @@ module tb_miss_bench
     end
     block_load  = 1'b0;
     block_drain = 1'b0;
+    lost_join   = 1'b0;
+
+    // a mark that joined in the cycle of the last install reaches the mshr now
+    if (lost_join_q && !victim_hold && !abort_now) begin
+      expect_error_abort = 1'b1;
+      stat_lost_r++;
+    end
 
     // Victims never hold W, nor R in the base build, nor an unacknowledged clean copy.
     // The same port drops the S copy of an errored upgrade, which may hold R. Losing R
@@ -1061,10 +1111,12 @@ module tb_miss_bench
       victim_state = tm_state[set][way];
       error_drop   = 1'b0;
       for (int m = 0; m < MshrNum; m++) begin
+        error_drop |= error_lines.exists(victim_line);
         error_drop |= hn_id_busy[m] && hn_id_filled[m] && hn_id_error[m] &&
                       (hn_id_line[m] == victim_line);
       end
       if (victim_state.mesi == MesiI) fail("invalidate of an invalid way");
+      if (error_drop) error_lines.delete(victim_line);
       if (!error_drop) begin
         if (victim_state.w) fail("a write-set line was chosen as a victim");
         if (victim_state.r && !SigEnable) fail("a read-set line was evicted in the base build");
@@ -1129,10 +1181,30 @@ module tb_miss_bench
           fail("line installed twice in a set");
         end
       end
-      expect_r = !abort_now && (tx_mark.exists({fill_tag_wr_tag, fill_tag_wr_set}) ||
-                                ((tm_state[set][way].mesi != MesiI) && tm_state[set][way].r));
-      if (fill_tag_wr_r != expect_r) begin
-        fail($sformatf("r bit of the install is %0b, expected %0b", fill_tag_wr_r, expect_r));
+      // The R bit was taken in the cycle before the write, so a mark or a touch of the S
+      // copy from the last cycle is missing and aborts the transaction instead: a touch
+      // in the next cycle, a mark once the mshr shows it.
+      begin
+        line_t key;
+        bit    early;
+        bit    late_mark;
+        bit    late_touch;
+        key        = {fill_tag_wr_tag, fill_tag_wr_set};
+        early      = (tx_mark.exists(key) && (mark_cycle[key] < cycle - 1)) ||
+                     ((tm_state[set][way].mesi != MesiI) && tm_state[set][way].r &&
+                      (r_cycle[set][way] < cycle - 1));
+        late_mark  = tx_mark.exists(key) && (mark_cycle[key] >= cycle - 1);
+        late_touch = (tm_state[set][way].mesi != MesiI) && tm_state[set][way].r &&
+                     (r_cycle[set][way] >= cycle - 1);
+        expect_r   = early;
+        if (!abort_now && (fill_tag_wr_r != expect_r)) begin
+          fail($sformatf("r bit of the install is %0b, expected %0b", fill_tag_wr_r, expect_r));
+        end
+        if (!abort_now && !fill_tag_wr_r && late_touch && !victim_hold) begin
+          expect_error_abort = 1'b1;
+          stat_lost_r++;
+        end
+        lost_join = !abort_now && !fill_tag_wr_r && late_mark;
       end
       tx_mark.delete({fill_tag_wr_tag, fill_tag_wr_set});
       id = -1;
@@ -1180,6 +1252,7 @@ module tb_miss_bench
       end
       tx_snapshot.delete();
     end
+    lost_join_q = lost_join;
   endfunction
 
   // home node send side
@@ -1215,6 +1288,10 @@ module tb_miss_bench
       fill.data  <= value;
       last_fill_data[hn_reads[pick].line]  = value;
       last_fill_error[hn_reads[pick].line] = hn_id_error[id];
+      // the S copy of an errored upgrade is dropped a cycle after its install, which may
+      // follow the free of its mshr
+      if (hn_id_error[id]) error_lines[hn_reads[pick].line] = 1'b1;
+      else error_lines.delete(hn_reads[pick].line);
       if (!fill_count.exists(hn_reads[pick].line)) fill_count[hn_reads[pick].line] = 0;
       fill_count[hn_reads[pick].line]++;
       fabric_out--;
@@ -1280,12 +1357,18 @@ module tb_miss_bench
     if ((load_queue.size() > 0) && can_load) begin
       info = load_queue[0];
       way  = tm_find(info.line);
-      if (way >= 0) begin
+      // the fill engine's access holds the macro of its way, so a hit there waits
+      if ((way >= 0) && fill_resv_ways[way]) begin
+        stat_held_loads++;
+      end else if (way >= 0) begin
         void'(load_queue.pop_front());
         value = dm_line(int'(line_set(info.line)), way);
         if (value != golden_get(info.line)) fail($sformatf("hit data of line %h", info.line));
         tm_lru[line_set(info.line)] = plru_touch(tm_lru[line_set(info.line)], way);
-        if (info.tx) tm_state[line_set(info.line)][way].r = 1'b1;
+        if (info.tx && !tm_state[line_set(info.line)][way].r) begin
+          tm_state[line_set(info.line)][way].r = 1'b1;
+          r_cycle[line_set(info.line)][way]    = cycle;
+        end
         stat_hits++;
       end else begin
         id = -1;
@@ -1299,7 +1382,10 @@ module tb_miss_bench
           ld_fill_gen[id] = fill_count.exists(info.line) ? fill_count[info.line] : 0;
           loads_out++;
           if (info.mask != '0) overlays_out++;
-          if (info.tx) tx_mark[info.line] = 1'b1;
+          if (info.tx) begin
+            if (!tx_mark.exists(info.line)) mark_cycle[info.line] = cycle;
+            tx_mark[info.line] = 1'b1;
+          end
           load_issued_last = 1'b1;
           ld_miss_valid        <= 1'b1;
           ld_miss.id           <= LoadIdWidth'(id);
@@ -1328,7 +1414,7 @@ module tb_miss_bench
       entry = store_buffer[slot];
       set   = int'(line_set(entry.line));
       way   = tm_find(entry.line);
-      if (!((way >= 0) && tm_touched[set][way])) begin
+      if (!((way >= 0) && (tm_touched[set][way] || fill_resv_ways[way]))) begin
         dr_d1_valid <= 1'b1;
         dr_d1_line  <= entry.line;
         dr_d1_tx    <= entry.tx;
@@ -1420,7 +1506,13 @@ module tb_miss_bench
   function automatic void randomize_grants();
     tag_rd_free <= chance(tag_gnt_pct);
     tag_wr_free <= chance(tag_gnt_pct);
-    data_free <= chance(data_gnt_pct);
+    // the snoop reads the way of the next fill access as often as it refused the grant
+    begin
+      bit collide;
+      collide = dut.u_fill.port_req_d && !chance(data_gnt_pct);
+      snp_rd_drv  <= collide || chance(10);
+      snp_way_drv <= collide ? dut.u_fill.port_way_d : WayWidth'($urandom_range(NumWays - 1, 0));
+    end
     comp_ack_ready <= chance(comp_ack_pct);
     fill_rsp_ready <= chance(fill_rsp_pct);
     begin
@@ -1480,7 +1572,8 @@ module tb_miss_bench
       snp_wb_hold    <= '0;
       tag_rd_free    <= 1'b0;
       tag_wr_free    <= 1'b0;
-      data_free      <= 1'b0;
+      snp_rd_drv     <= 1'b0;
+      snp_way_drv    <= '0;
       comp_ack_ready <= 1'b0;
       fill_rsp_ready <= 1'b0;
       busy_drv       <= '0;
@@ -2729,6 +2822,8 @@ module tb_miss_bench
     stat_sig_inserts     = 0;
     stat_busy_cycles     = 0;
     stat_r_victims       = 0;
+    stat_held_loads      = 0;
+    stat_lost_r          = 0;
     for (int w = 0; w < NumWays; w++) begin
       for (int r = 0; r < DataMacroWords; r++) dm[w][r] = '0;
     end
@@ -2781,6 +2876,8 @@ module tb_miss_bench
     $display("[%s] aborts %0d (capacity %0d, fill error %0d), clean copies %0d (dropped %0d, acknowledged %0d), WR_CLEAN %0d, signature inserts %0d, read-set victims %0d, busy drains %0d",
              Name, stat_aborts, stat_capacity_aborts, stat_error_aborts, stat_copies, stat_copy_drops,
              stat_clean_acks, stat_wr_cleans, stat_sig_inserts, stat_r_victims, stat_busy_cycles);
+    $display("[%s] loads held by a fill access %0d, install marks lost to the register %0d",
+             Name, stat_held_loads, stat_lost_r);
     if ((stat_writebacks == 0) || (stat_upgrades == 0) || (stat_snoop_beats == 0) ||
         (stat_wb_reads == 0) || (stat_hold_cycles == 0) || (stat_free_acks == 0) ||
         (stat_copies == 0) || (stat_copy_drops == 0) || (stat_clean_acks == 0) ||

@@ -50,6 +50,7 @@ module tb_snoop;
   logic            [          WayWidth-1:0]              snp_data_way;
   logic            [DataMacroAddrWidth-1:0]              snp_data_row;
   logic            [           RowBits-1:0]              snp_data_rdata;
+  logic            [           NumWays-1:0]              snp_resv_ways;
   logic                                                  dr_d1_valid;
   line_t                                                 dr_d1_line;
   logic                                                  dr_d1_tx;
@@ -116,6 +117,7 @@ module tb_snoop;
       .snp_data_way_o    (snp_data_way),
       .snp_data_row_o    (snp_data_row),
       .snp_data_rdata_i  (snp_data_rdata),
+      .snp_resv_ways_o   (snp_resv_ways),
       .dr_d1_valid_i     (dr_d1_valid),
       .dr_d1_line_i      (dr_d1_line),
       .dr_d1_tx_i        (dr_d1_tx),
@@ -688,6 +690,10 @@ module tb_snoop;
           fail($sformatf("snoop %0d reads its line in s2 with the busy flag low", id));
         end
       end
+    end
+    // the reservation leaves from a flop and names the way of the read of its cycle
+    if (snp_resv_ways != (snp_data_req ? NumWays'(1) << snp_data_way : '0)) begin
+      fail("snp_resv_ways differs from the data read");
     end
     if (snp_data_req) begin
       bit owner = 1'b0;
