@@ -1025,13 +1025,16 @@ changes the state of its line. ``abort_valid_o`` rises at most 4 cycles after
 the conflicting snoop is accepted, and its SNP_RSP is sent at most 8 cycles
 after.
 
-A capacity abort (``CauseCapacity``) is raised in three cases:
+A capacity abort (``CauseCapacity``) is raised in four cases:
 
 * a fill can only be placed by evicting a line of the write set, or, in the
   adl-base build, of the read set,
 * a fill with ``error`` set drops a transactional store,
 * a fill with ``error`` set for an upgrade invalidates an S copy that is in
-  the read set.
+  the read set,
+* a line would leave or enter the cache without its read-set mark, because a
+  transactional load reached it one cycle before its eviction or in the
+  cycle its fill is installed. The abort follows one or two cycles later.
 
 Capacity is the closest existing cause for the two fill errors. The
 transaction cannot complete as issued, and capacity is the cause on which

@@ -296,9 +296,13 @@ Snoop pipeline
      - SNP_RSP is sent when an RSP out credit is available, otherwise S3
        holds. The abort report leaves ``adl_txc``.
 
-When data is needed, its four rows are read in the cycles after S3 at the
-highest priority of the way, into a line buffer, and sent as one snoop data
-beat when a snoop data credit is available. The source is the line when the
+When data is needed, its four rows are read from S2 on at the highest
+priority of the way, into a line buffer, and sent as one snoop data beat when
+a snoop data credit is available. The read of each cycle is chosen in the
+cycle before and registered, so ``snp_data_way``, ``snp_data_row`` and the
+one-hot ``snp_resv_ways`` leave ``adl_snoop`` from flops. Lines are read one
+after the other in acceptance order, and S1 hands its line straight to the
+read register when no older line is waiting. The source is the line when the
 tag hits and the write-back entry only when the tag misses. A way whose snoop
 data has not been read yet is excluded from victim choice, and a write-back
 entry being read by a snoop is not freed by its WB_ACK until the read is done.
@@ -375,7 +379,8 @@ highest free entry, and only when no unacknowledged entry of its line exists
 and its way is not a chosen victim still to be evicted. It leaves the last
 free entry to a dirty victim that is waiting for one. The four rows of a copy
 are read through the data port of the fill engine in cycles the victim engine
-leaves free. While a line has an entry without its WB_ACK, every drain to the
+leaves free. The engine counts the rows of the entry it reads, and
+``adl_miss_wb`` offers that entry until its last row has been captured. While a line has an entry without its WB_ACK, every drain to the
 line is turned away (``dr_clean_busy``), so the line is not written while the
 home node may still take the copy. On the WB_ACK of a clean copy the line goes
 from M to E if it is still M. An entry is freed by its WB_ACK. An abort drops
@@ -402,13 +407,51 @@ Fills
 =====
 
 A fill waits in one of two fill buffers. For a line not already in the set,
-the engine reads the set's tags and chooses a victim. A dirty victim is first
-copied into a write-back entry by four row reads, and the line is invalidated
-in the cycle in which that entry becomes visible to snoops, so a snoop always
-finds the dirty data in one of the two places. The four rows are written after
-the invalidation, and the tag write into both copies comes last, together with
-the granted state. An S upgrade writes into the recorded way and needs no
-victim.
+the engine reads the set's tags and chooses a victim. The victim's line is
+invalidated, a dirty victim is copied into a write-back entry by four row
+reads, the four new rows are written, and the tag write into both copies
+comes last, together with the granted state. An S upgrade writes into the
+recorded way and needs no victim, and an invalid way needs no invalidation.
+
+The data port of the engine is a register. Each access (request, write
+enable, way, row and write data) is decided one cycle ahead, and
+``fill_resv_ways`` names its way in the cycle it is made. The grant is the
+one ``adl_data`` gives: the access goes through unless the snoop reads the
+same way in that cycle, which ``adl_miss`` sees on the snoop's own registered
+request. A refused access is offered again. A row write is offered only when
+the way was not busy for a snoop in the cycle before.
+
+A valid victim is evicted in two steps. In the first cycle the engine reads
+row 0 of the way without keeping the data. That read holds the way: no drain
+write and no load read of the macro can take it, so the line state cannot
+change except by a snoop, an abort or a commit. In that cycle the engine
+judges the line from the state flops (dirty, R, W, a clean copy, a busy way,
+a free write-back entry). It then either registers the invalidation for the
+next cycle or gives the way up and makes the choice again. A dirty victim
+is not invalidated while a snoop of its line is in S1, because that snoop's
+SNP_RSP would leave before the WR_BACK. In the
+invalidation cycle the way is accessed again (row 0 written for a clean
+victim, read for a dirty one), so the way is held from the cycle of the
+judgement to the invalidation. A dirty victim's write-back entry is allocated
+in the invalidation cycle and becomes visible to snoops there, so a snoop
+always finds the dirty data in the line or in the entry. Its four rows are
+read from the invalidation cycle on, when no drain can write the line any
+more. The fill then writes its rows in the same way.
+
+A load served from the row buffer does not need the macro, so a
+transactional load can still set R on the victim in the judging cycle. If
+the invalidated line has R that the judgement did not see, the transaction
+aborts with ``CauseCapacity`` one cycle after the invalidation, unless the
+commit or an abort takes that cycle. In adl-sig such a line is not inserted
+into the signature for the same reason.
+
+The tag write leaves from flops as well and is offered until it is granted.
+Its R bit is taken in the cycle before each offer, from the MSHR marks and
+the S copy an upgrade overwrites. A mark that arrives later, from a load
+that joins the MSHR in the cycle of the write or a touch of the S copy in
+the cycle before, is caught from the flops after the write, and the
+transaction aborts with ``CauseCapacity`` unless the commit or an abort takes
+that cycle.
 
 Loads waiting on the MSHR are answered from the fill buffer with their
 overlays. A transactional load that joins marks the MSHR, or its line in the
@@ -443,14 +486,16 @@ victim is:
 2. otherwise the pseudo-LRU way among ways with R and W clear,
 3. otherwise, in adl-sig, a way with R set and W clear.
 
-``adl_snoop`` sends the busy ways (``victim_busy_ways``) from a flop, for the
-set that ``adl_miss`` gave in the previous cycle (``victim_set``). They hold
-the lines still to be read and the line that S1 decides to read in that
-cycle. A second flop (``victim_busy_any``) is high while any line read is
-pending or decided in S1. While it is high, ``adl_miss`` chooses, evicts,
-writes rows and raises a capacity request only in a cycle whose set is the set
-of the previous cycle, so a change of set costs one cycle while a snoop reads
-a line.
+``adl_miss`` names its set of interest from a flop (``victim_set``), one
+cycle late. ``adl_snoop`` answers it with the busy ways
+(``victim_busy_ways``) from a flop one cycle later, so the ways describe the
+set of two cycles before. They hold the lines still to be read and the line
+that S1 decides to read in that cycle. A second flop (``victim_busy_any``) is
+high while any line read is pending or decided in S1. While it is high,
+``adl_miss`` chooses, evicts, offers row writes and raises a capacity request
+only for the set the busy ways describe, so a change of set costs two cycles
+while a snoop reads a line. A choice reaches the MSHR table one cycle after it
+is made, and until then the fill buffers exclude the chosen way themselves.
 
 If only ways remain that a capacity abort would free, ``adl_miss`` raises
 ``capacity_abort_req``, ``adl_txc`` aborts with ``CauseCapacity`` and the
@@ -730,6 +775,26 @@ register are listed below.
    * - ``victim_busy_ways``, ``victim_busy_any``
      - Flops in ``adl_snoop``. The ways answer the ``victim_set`` of the
        previous cycle, and the flag says whether any line read is pending.
+   * - ``victim_set``
+     - A flop in ``adl_miss_fill`` that names the set of the cycle before.
+   * - ``snp_data_req``, ``snp_data_way``, ``snp_data_row``,
+       ``snp_resv_ways``
+     - The snoop's line read of each cycle is chosen in the cycle before.
+   * - ``fill_data_req``, ``fill_data_we``, ``fill_data_way``,
+       ``fill_data_row``, ``fill_data_wdata``, ``fill_resv_ways``
+     - The fill engine's access of each cycle is chosen in the cycle before.
+       Its grant is derived in ``adl_miss_fill`` from the snoop's registered
+       request, so ``fill_data_gnt`` is not used.
+   * - ``victim_inval_valid``, ``victim_inval_set``, ``victim_inval_way``
+     - Decided in the judging cycle, one cycle after the way is first held.
+   * - ``fill_tag_wr_req`` and its fields, ``fill_tag_wr_r`` included
+     - Offered from flops until granted. A late R mark aborts the
+       transaction instead.
+   * - Victim choice to the MSHRs (``rsv_valid``, ``rsv_id``, ``rsv_way``),
+       write-back allocation, signature insert, ``victim_wants``
+     - Registered in ``adl_miss_fill``. The victim rows read from
+       ``adl_data`` go to ``adl_miss_wb`` without passing through
+       ``adl_miss_fill``.
 
 The following paths still cross two boundaries in one cycle. They are
 known limits of the present RTL.
@@ -742,16 +807,13 @@ known limits of the present RTL.
      - Reason
    * - Snoop data read and fill row access to ``adl_data``, then the load
        and drain grants back to ``adl_pipe``
-     - The reservation vector of ways registered one cycle ahead is not
-       built, so the grants are still returned by ``adl_data``.
+     - ``snp_resv_ways`` and ``fill_resv_ways`` leave their units from
+       flops, but ``adl_data`` and ``adl_pipe`` do not use them yet, so the
+       grants are still returned by ``adl_data``.
    * - Drain write grant to ``adl_tag`` (``dr_write_valid``) and to
        ``adl_snoop`` (``dr_d2_valid``)
      - The grant follows the load's hit way, and the state write is not
        yet registered.
-   * - Victim invalidation (``victim_inval_valid``) to ``adl_pipe`` and
-       ``adl_tag``, and victim choice to the MSHRs
-     - The eviction follows the line state read from ``adl_tag`` in the
-       same cycle.
    * - Load touch (``ld_touch_valid``) to ``adl_tag``
      - It follows the data grant of the hit way.
    * - Load and drain misses to ``adl_miss`` (``ld_miss_valid``,
@@ -766,9 +828,16 @@ known limits of the present RTL.
      - It follows the S1 tag compare.
    * - Drain read grant to the copy 1 read of D0 (``dr_tag_req``)
      - D0 reads copy 1 only when D1 frees, and D1 frees on the data grant.
-   * - Load and drain misses through the MSHR marks to the R bit of a fill
-       tag write (``fill_tag_wr_r``)
-     - The mark of a joining load is taken in the cycle of the tag write.
+   * - Fill tag write grant (``fill_tag_wr_gnt``) to the MSHRs
+       (``install_valid``) and to ``adl_pipe`` (``mshr_done_valid``)
+     - The grant follows the snoop lookup of the same cycle.
+   * - ``comp_ack_ready`` from ``adl_snoop`` through the fill buffers to the
+       MSHRs (``free_valid``) and the fill credit, and ``sb_mshr_wait`` from
+       ``adl_pipe`` through the fill buffers to ``comp_ack_valid``
+     - COMP_ACK and the free of its MSHR are decided in the cycle of the
+       handshake.
+   * - ``snp_wb_hit`` from ``adl_miss_wb`` through S1 back to
+       ``adl_miss_wb`` (``snp_wb_hold``)
+     - S1 holds the entry it matches in the same cycle.
    * - Clean-copy request to the write-back buffer (``dr_clean_valid``)
-     - It follows the drain compare and the victim invalidation of the
-       same cycle.
+     - It follows the drain compare of the same cycle.

@@ -174,12 +174,16 @@ Fill engine and tags
        copies, and the line state, R and the pseudo-LRU are set. The miss
        unit must have done a fill read of the same set before and no other
        fill write since. Granted only in a cycle without a snoop lookup, and
-       then ``ld_tag_gnt`` is low.
+       then ``ld_tag_gnt`` is low. The request and its fields leave
+       ``adl_miss_fill`` from flops and stay until granted. R is taken in
+       the cycle before each offer.
    * - ``victim_inval_valid``, ``victim_inval_set``, ``victim_inval_way``
      - miss to tag, pipe
      - the chosen victim becomes I with R and W clear. The same port drops
        the S copy of an upgrade whose fill had an error. The drain pipe
-       cancels a D2 write to the same set and way in that cycle.
+       cancels a D2 write to the same set and way in that cycle. Driven
+       from flops, decided in the cycle before. A victim's way is in
+       ``fill_resv_ways`` in that cycle and in the invalidation cycle.
    * - ``clean_ack_valid``, ``clean_ack_set``, ``clean_ack_way``
      - miss to tag
      - WB_ACK of a clean copy: M becomes E if the line is still M. No
@@ -233,11 +237,20 @@ it. Read data reflects the row before any write granted in the same cycle.
        ``fill_data_row``, ``fill_data_wdata``, ``fill_data_gnt``,
        ``fill_data_rdata``
      - miss to data
-     - victim copy reads and fill writes, one row a cycle
+     - victim reads, clean-copy reads and fill writes, one row a cycle,
+       driven from flops. adl_miss does not take ``fill_data_gnt``. It
+       derives the same grant from ``snp_data_req`` and ``snp_data_way``:
+       granted unless the snoop reads the same way.
+   * - ``fill_resv_ways``
+     - miss to data, pipe
+     - one-hot way of ``fill_data_req`` in this cycle, from a flop
    * - ``snp_data_req``, ``snp_data_way``, ``snp_data_row``,
        ``snp_data_rdata``
-     - snoop to data
-     - snoop data read, never refused
+     - snoop to data, miss
+     - snoop data read, never refused, driven from flops
+   * - ``snp_resv_ways``
+     - snoop to data, pipe
+     - one-hot way of ``snp_data_req`` in this cycle, from a flop
    * - ``data_enables``
      - data to regs
      - per-way macro enable of this cycle, registered in adl_regs before it
@@ -422,13 +435,15 @@ Snoop unit and miss unit
    * - ``victim_set``, ``victim_busy_ways``, ``victim_busy_any``
      - miss to snoop and back
      - ways of the set whose line a pending snoop will still read from the
-       data array. ``victim_busy_ways`` is a flop that answers the
-       ``victim_set`` of the previous cycle and includes the line that S1
-       decides to read in that cycle. ``victim_busy_any`` is a flop that is
-       high while any such read is pending in any set. The ways are never
-       chosen as victims, and a fill does not write their rows while they
-       are busy. While ``victim_busy_any`` is high, adl_miss acts on them
-       only if ``victim_set`` is unchanged from the previous cycle.
+       data array. ``victim_set`` is a flop that names the set adl_miss
+       looked at in the cycle before. ``victim_busy_ways`` is a flop that
+       answers the ``victim_set`` of the previous cycle and includes the
+       line that S1 decides to read in that cycle, so it describes the set
+       of two cycles ago. ``victim_busy_any`` is a flop that is high while
+       any such read is pending in any set. The ways are never chosen as
+       victims, and a fill does not write their rows while they are busy.
+       While ``victim_busy_any`` is high, adl_miss acts on them only for the
+       set they describe.
 
 Transaction control
 -------------------

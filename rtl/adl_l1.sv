@@ -307,6 +307,7 @@ module adl_l1
   logic                                                     snp_s2_inval;
 
   // snoop and miss
+  logic                                                     snp_miss_valid;
   logic            [       LineAddrWidth-1:0]               snp_miss_line;
   logic                                                     snp_wb_hit;
   logic            [               WbIdW-1:0]               snp_wb_id;
@@ -669,6 +670,7 @@ module adl_l1
       .fill_resv_ways_o    (fill_resv_ways),
       .snp_data_req_i      (snp_data_req),
       .snp_data_way_i      (snp_data_way),
+      .snp_miss_valid_i    (snp_miss_valid),
       .snp_miss_line_i     (snp_miss_line),
       .snp_wb_hit_o        (snp_wb_hit),
       .snp_wb_id_o         (snp_wb_id),
@@ -743,6 +745,7 @@ module adl_l1
       .snp_s2_set_o      (snp_s2_set),
       .snp_s2_way_o      (snp_s2_way),
       .snp_s2_inval_o    (snp_s2_inval),
+      .snp_miss_valid_o  (snp_miss_valid),
       .snp_miss_line_o   (snp_miss_line),
       .snp_wb_hit_i      (snp_wb_hit),
       .snp_wb_id_i       (snp_wb_id),

@@ -99,6 +99,7 @@ module adl_miss
     // snoop unit
     input  logic                                snp_data_req_i,
     input  logic     [            WayWidth-1:0] snp_data_way_i,
+    input  logic                                snp_miss_valid_i,
     input  logic     [       LineAddrWidth-1:0] snp_miss_line_i,
     output logic                                snp_wb_hit_o,
     output logic     [               WbIdW-1:0] snp_wb_id_o,
@@ -207,7 +208,6 @@ module adl_miss
   logic                                        wb_row_valid;
   logic [        WbIdW-1:0]                    wb_row_idx;
   logic [  RowSelWidth-1:0]                    wb_row_sel;
-  logic [      RowBits-1:0]                    wb_row_data;
   logic [        WbNum-1:0]                    wb_unacked;
   logic [        WbNum-1:0]                    wb_gone;
   logic [        WbNum-1:0]                    wb_clean;
@@ -401,10 +401,11 @@ module adl_miss
       .fill_data_way_o     (fill_data_way_o),
       .fill_data_row_o     (fill_data_row_o),
       .fill_data_wdata_o   (fill_data_wdata_o),
-      .fill_data_rdata_i   (fill_data_rdata_i),
       .fill_resv_ways_o    (fill_resv_ways_o),
       .snp_data_req_i      (snp_data_req_i),
       .snp_data_way_i      (snp_data_way_i),
+      .snp_miss_valid_i    (snp_miss_valid_i),
+      .snp_miss_line_i     (snp_miss_line_i),
       .wb_free_avail_i     (wb_free_avail),
       .wb_alloc_idx_i      (wb_alloc_idx),
       .wb_alloc_valid_o    (wb_alloc_valid),
@@ -413,7 +414,6 @@ module adl_miss
       .wb_row_valid_o      (wb_row_valid),
       .wb_row_idx_o        (wb_row_idx),
       .wb_row_sel_o        (wb_row_sel),
-      .wb_row_data_o       (wb_row_data),
       .wb_copy_pending_i   (copy_pending),
       .wb_copy_way_i       (copy_way),
       .wb_line_i           (wb_line),
@@ -457,7 +457,7 @@ module adl_miss
       .row_valid_i      (wb_row_valid),
       .row_idx_i        (wb_row_idx),
       .row_sel_i        (wb_row_sel),
-      .row_data_i       (wb_row_data),
+      .row_data_i       (fill_data_rdata_i),
       .victim_wants_i   (victim_wants),
       .copy_block_i     (copy_block),
       .dr_clean_valid_i (dr_clean_valid_i),

@@ -76,10 +76,11 @@ module adl_miss_fill
     output logic [          WayWidth-1:0] fill_data_way_o,
     output logic [DataMacroAddrWidth-1:0] fill_data_row_o,
     output logic [           RowBits-1:0] fill_data_wdata_o,
-    input  logic [           RowBits-1:0] fill_data_rdata_i,
     output logic [           NumWays-1:0] fill_resv_ways_o,
     input  logic                          snp_data_req_i,
     input  logic [          WayWidth-1:0] snp_data_way_i,
+    input  logic                          snp_miss_valid_i,
+    input  logic [     LineAddrWidth-1:0] snp_miss_line_i,
 
     // write-back buffer
     input  logic                     wb_free_avail_i,
@@ -90,7 +91,6 @@ module adl_miss_fill
     output logic                     wb_row_valid_o,
     output logic [        WbIdW-1:0] wb_row_idx_o,
     output logic [  RowSelWidth-1:0] wb_row_sel_o,
-    output logic [      RowBits-1:0] wb_row_data_o,
 
     // clean copies in the write-back buffer
     input  logic [        WbNum-1:0]                    wb_copy_pending_i,
@@ -352,6 +352,7 @@ module adl_miss_fill
   logic                                             eng_we;
   logic            [  RowSelWidth-1:0]              eng_row;
   logic                                             eng_hold;
+  logic                                             wants_q;
   logic                                             eng_go;
   logic                                             eng_give_up;
   logic                                             eng_rows_end;
@@ -408,8 +409,12 @@ module adl_miss_fill
     evict_dirty = !victim_upgrade && (victim_state.mesi == MesiM);
     evict_need_tag = evict_dirty || (!victim_upgrade && evict_valid && victim_state.r);
     write_ok = !victim_busy && victim_fresh;
+    // A snoop of the dirty line in S1 would send its SNP_RSP a cycle before the WR_BACK
+    // can leave, so the eviction waits for it. A snoop in the invalidation cycle
+    // answers a cycle after the WR_BACK can leave.
     evict_ok = !evict_rechoose && write_ok && (!evict_need_tag || fb_tag_read_q[victim_fb]) &&
-               (!evict_dirty || wb_free_avail_i);
+               !(evict_dirty && snp_miss_valid_i && (snp_miss_line_i == victim_line)) &&
+               (!evict_dirty || (wb_free_avail_i && (phase_q != VictimJudge || wants_q)));
   end
 
   assign eng_granted = port_gnt && !port_copy_q;
@@ -610,11 +615,19 @@ module adl_miss_fill
   assign wb_row_valid_o       = capture_q;
   assign wb_row_idx_o         = capture_idx_q;
   assign wb_row_sel_o         = capture_row_q;
-  assign wb_row_data_o        = fill_data_rdata_i;
 
-  // the last free write-back entry is kept from a clean copy while a dirty victim waits
-  assign victim_wants_o = (victim_ready && (phase_q inside {VictimEvict, VictimJudge}) &&
-                           evict_dirty) || alloc_q;
+  // The last free write-back entry is kept from a clean copy while a dirty victim is
+  // judged and allocated. The flag leaves from a flop set by the cycle before, so a
+  // victim found dirty only at its judgement waits for the next round.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wants_q <= 1'b0;
+    end else begin
+      wants_q <= (eng_hold && evict_dirty) || (eng_go && evict_dirty);
+    end
+  end
+
+  assign victim_wants_o = wants_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1054,6 +1067,10 @@ module adl_miss_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(eng_go && evict_valid) ||
     (!victim_state.w && (Cfg.SigEnable || !victim_state.r)));
+
+  a_victim_no_snoop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(eng_go && evict_dirty) || !(snp_miss_valid_i && (snp_miss_line_i == victim_line)));
 
   a_victim_no_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !eng_go || !victim_copy[victim_way]);

@@ -62,6 +62,7 @@ module adl_snoop
     output logic                     snp_s2_inval_o,
 
     // miss unit
+    output logic                                snp_miss_valid_o,
     output logic     [       LineAddrWidth-1:0] snp_miss_line_o,
     input  logic                                snp_wb_hit_i,
     input  logic     [               WbIdW-1:0] snp_wb_id_i,
@@ -198,6 +199,7 @@ module adl_snoop
   end
 
   assign snp_tag_line_o   = s1_line_q;
+  assign snp_miss_valid_o = s1_valid_q;
   assign snp_miss_line_o  = s1_line_q;
 
   // s1: compare, matches and outcome

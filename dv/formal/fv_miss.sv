@@ -62,6 +62,7 @@ module fv_miss
     input logic                             snp_data_req_i,
     input logic [WayWidth-1:0]              snp_data_way_i,
 
+    input logic                             snp_miss_valid_i,
     input logic         [LineAddrWidth-1:0] snp_miss_line_i,
     input logic         [        WbIdW-1:0] snp_wb_rd_id_i,
     input logic         [        WbNum-1:0] snp_wb_hold_i,
@@ -217,6 +218,7 @@ module fv_miss
       .fill_resv_ways_o    (fill_resv_ways),
       .snp_data_req_i      (snp_data_req_i),
       .snp_data_way_i      (snp_data_way_i),
+      .snp_miss_valid_i    (snp_miss_valid_i),
       .snp_miss_line_i     (snp_miss_line_i),
       .snp_wb_hit_o        (snp_wb_hit),
       .snp_wb_id_o         (snp_wb_id),

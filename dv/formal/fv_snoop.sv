@@ -71,6 +71,7 @@ module fv_snoop
   logic         [            SetWidth-1:0] snp_s2_set;
   logic         [            WayWidth-1:0] snp_s2_way;
   logic                                    snp_s2_inval;
+  logic                                    snp_miss_valid;
   logic         [       LineAddrWidth-1:0] snp_miss_line;
   logic         [               WbIdW-1:0] snp_wb_rd_id;
   logic         [Cfg.WriteBackEntries-1:0] snp_wb_hold;
@@ -132,6 +133,7 @@ module fv_snoop
       .snp_s2_set_o      (snp_s2_set),
       .snp_s2_way_o      (snp_s2_way),
       .snp_s2_inval_o    (snp_s2_inval),
+      .snp_miss_valid_o  (snp_miss_valid),
       .snp_miss_line_o   (snp_miss_line),
       .snp_wb_hit_i      (snp_wb_hit_i),
       .snp_wb_id_i       (snp_wb_id_i),

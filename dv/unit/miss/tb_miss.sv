@@ -130,6 +130,7 @@ module tb_miss_bench
   logic                                                   comp_ack_ready;
   logic            [          SetWidth-1:0]               victim_set;
   logic            [           NumWays-1:0]               fill_resv_ways;
+  logic                                                   snp_miss_valid;
   logic                                                   snp_rd_drv;
   logic            [          WayWidth-1:0]               snp_way_drv;
   logic            [           NumWays-1:0]               busy_drv;
@@ -241,6 +242,7 @@ module tb_miss_bench
       .fill_resv_ways_o    (fill_resv_ways),
       .snp_data_req_i      (snp_rd_drv),
       .snp_data_way_i      (snp_way_drv),
+      .snp_miss_valid_i    (snp_miss_valid),
       .snp_miss_line_i     (snp_miss_line),
       .snp_wb_hit_o        (snp_wb_hit),
       .snp_wb_id_o         (snp_wb_id),
@@ -1473,6 +1475,7 @@ module tb_miss_bench
       snp_dat       <= snp_beat;
     end
 
+    snp_miss_valid <= chance(50);
     foreach (wb_expect[l]) lines.push_back(l);
     if ((lines.size() > 0) && chance(60)) begin
       snp_miss_line <= lines[$urandom_range(lines.size()-1, 0)];

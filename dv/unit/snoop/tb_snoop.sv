@@ -65,6 +65,7 @@ module tb_snoop;
   logic            [          SetWidth-1:0]              snp_s2_set;
   logic            [          WayWidth-1:0]              snp_s2_way;
   logic                                                  snp_s2_inval;
+  logic                                                  snp_miss_valid;
   line_t                                                 snp_miss_line;
   logic                                                  snp_wb_hit;
   logic            [             WbIdW-1:0]              snp_wb_id;
@@ -132,6 +133,7 @@ module tb_snoop;
       .snp_s2_set_o      (snp_s2_set),
       .snp_s2_way_o      (snp_s2_way),
       .snp_s2_inval_o    (snp_s2_inval),
+      .snp_miss_valid_o  (snp_miss_valid),
       .snp_miss_line_o   (snp_miss_line),
       .snp_wb_hit_i      (snp_wb_hit),
       .snp_wb_id_i       (snp_wb_id),
@@ -438,6 +440,13 @@ module tb_snoop;
     end
 
     // s1: expected outcome from the model state of this cycle
+    begin
+      bit in_s1 = 1'b0;
+      for (int id = 0; id < NumIds; id++) begin
+        in_s1 |= sb_busy[id] && !sb_decided[id] && sb_accept[id] == cycle - 1;
+      end
+      if (snp_miss_valid != in_s1) fail("snp_miss_valid differs from a snoop in s1");
+    end
     for (int id = 0; id < NumIds; id++) begin
       if (sb_busy[id] && !sb_decided[id] && sb_accept[id] == cycle - 1) begin
         bit shared = sb_op[id] == SnpShared;
