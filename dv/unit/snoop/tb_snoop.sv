@@ -50,6 +50,7 @@ module tb_snoop;
   logic            [          WayWidth-1:0]              snp_data_way;
   logic            [DataMacroAddrWidth-1:0]              snp_data_row;
   logic            [           RowBits-1:0]              snp_data_rdata;
+  logic            [           NumWays-1:0]              snp_resv_ways;
   logic                                                  dr_d1_valid;
   line_t                                                 dr_d1_line;
   logic                                                  dr_d1_tx;
@@ -64,6 +65,7 @@ module tb_snoop;
   logic            [          SetWidth-1:0]              snp_s2_set;
   logic            [          WayWidth-1:0]              snp_s2_way;
   logic                                                  snp_s2_inval;
+  logic                                                  snp_miss_valid;
   line_t                                                 snp_miss_line;
   logic                                                  snp_wb_hit;
   logic            [             WbIdW-1:0]              snp_wb_id;
@@ -116,6 +118,7 @@ module tb_snoop;
       .snp_data_way_o    (snp_data_way),
       .snp_data_row_o    (snp_data_row),
       .snp_data_rdata_i  (snp_data_rdata),
+      .snp_resv_ways_o   (snp_resv_ways),
       .dr_d1_valid_i     (dr_d1_valid),
       .dr_d1_line_i      (dr_d1_line),
       .dr_d1_tx_i        (dr_d1_tx),
@@ -130,6 +133,7 @@ module tb_snoop;
       .snp_s2_set_o      (snp_s2_set),
       .snp_s2_way_o      (snp_s2_way),
       .snp_s2_inval_o    (snp_s2_inval),
+      .snp_miss_valid_o  (snp_miss_valid),
       .snp_miss_line_o   (snp_miss_line),
       .snp_wb_hit_i      (snp_wb_hit),
       .snp_wb_id_i       (snp_wb_id),
@@ -436,6 +440,13 @@ module tb_snoop;
     end
 
     // s1: expected outcome from the model state of this cycle
+    begin
+      bit in_s1 = 1'b0;
+      for (int id = 0; id < NumIds; id++) begin
+        in_s1 |= sb_busy[id] && !sb_decided[id] && sb_accept[id] == cycle - 1;
+      end
+      if (snp_miss_valid != in_s1) fail("snp_miss_valid differs from a snoop in s1");
+    end
     for (int id = 0; id < NumIds; id++) begin
       if (sb_busy[id] && !sb_decided[id] && sb_accept[id] == cycle - 1) begin
         bit shared = sb_op[id] == SnpShared;
@@ -688,6 +699,10 @@ module tb_snoop;
           fail($sformatf("snoop %0d reads its line in s2 with the busy flag low", id));
         end
       end
+    end
+    // the reservation leaves from a flop and names the way of the read of its cycle
+    if (snp_resv_ways != (snp_data_req ? NumWays'(1) << snp_data_way : '0)) begin
+      fail("snp_resv_ways differs from the data read");
     end
     if (snp_data_req) begin
       bit owner = 1'b0;
