@@ -115,6 +115,164 @@ Drain pipe and tag copy 1
      - line state of the set of the entry in D2, registered when it enters
        D2
 
+Drain queue
+-----------
+
+``adl_pipe_dqueue`` holds the drains that have hit an E or M line in D1 until
+their rows are written. It has four entries (slots 0 to 3) and never reads the
+line-state flops. Its issue candidates are chosen from its own flops and from
+the registered reservations of the snoop and the fill engine, so the load's
+hit way, which arrives late, only masks them. The module is instantiated in
+``adl_pipe_drain``, and its ports keep the names below inside ``adl_pipe``.
+Ports with a ``[p]`` index are two-element packed arrays, and element 0
+always carries the older of two entries. D0 picks an entry only while
+``room`` is at least the number of entries in D0 and D1 plus one, so a D1 hit
+never waits for a slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``enq_valid``, ``enq_entry``, ``enq_row``, ``enq_way``, ``enq_tx``,
+       ``enq_mask``, ``enq_data``
+     - in
+     - a D1 hit enters the queue at the end of this cycle with its
+       store-buffer entry, row address (``PA[43:4]``), way, transactional
+       flag, byte mask and store bytes. It takes the lowest free slot and is
+       the youngest entry. Raised only while ``room`` is not zero.
+   * - ``room``
+     - out
+     - number of free slots at the start of the cycle, from flops (0 to 4)
+   * - ``snp_resv_ways``, ``fill_resv_ways``
+     - in
+     - ways that the snoop data read and the fill and victim engine take in
+       this cycle, from flops of those units
+   * - ``ld_req``, ``ld_way``
+     - in
+     - the C1 load asks for its way in this cycle. It counts even when the
+       row buffer serves it. Late in the cycle.
+   * - ``ld_urgent``
+     - in
+     - the load in C1 has replayed twice, from a flop
+   * - ``pressure``
+     - in
+     - six or more store-buffer entries are waiting for their lookup, from a
+       flop
+   * - ``ld_gnt``
+     - out
+     - the load's way is granted to the load in this cycle
+   * - ``rd_req[p]``, ``rd_way[p]``, ``rd_row[p]``, ``rd_urgent[p]``
+     - out
+     - read candidate *p* with its way, macro row and urgency. It is
+       granted unless the load masks it.
+   * - ``rd_rdata[p]``
+     - in
+     - row read by candidate *p*, in the cycle after its grant
+   * - ``wr_req[p]``, ``wr_way[p]``, ``wr_row[p]``, ``wr_data[p]``,
+       ``wr_urgent[p]``
+     - out
+     - write candidate *p* with its way, macro row, merged row and urgency
+   * - ``write_valid[p]``, ``write_set[p]``, ``write_way[p]``,
+       ``write_tx[p]``
+     - out
+     - write candidate *p* is granted in this cycle. These are the drain
+       write reports ``dr_write_*`` to ``adl_tag``.
+   * - ``free``
+     - out
+     - one bit per store-buffer entry: its row is written in this cycle, and
+       the entry is freed at the end of it
+   * - ``retry``
+     - out
+     - one bit per store-buffer entry: its queue entry is cancelled in this
+       cycle, and the entry goes back to the store buffer with its own mask
+       and bytes, to be picked again from D0
+   * - ``queued``
+     - out
+     - one bit per store-buffer entry held in a slot, from flops
+   * - ``snp_s2_valid``, ``snp_s2_set``, ``snp_s2_way``
+     - in
+     - S2 downgrades or invalidates that line at the end of this cycle
+   * - ``victim_inval_valid``, ``victim_inval_set``, ``victim_inval_way``
+     - in
+     - a victim invalidation of that line at the end of this cycle
+   * - ``fill_inst_valid``, ``fill_inst_set``, ``fill_inst_way``
+     - in
+     - a fill installs a line into that set and way at the end of this cycle
+       (the granted fill tag write)
+   * - ``tx_abort``
+     - in
+     - the abort edge is at the end of this cycle
+   * - ``slot_valid[s]``, ``slot_line[s]``, ``slot_tx[s]``
+     - out
+     - slot *s* holds a drain of that line, from flops, up to and including
+       the cycle of its write. ``adl_snoop`` matches them in S1.
+   * - ``busy``
+     - out
+     - any slot is valid
+
+An entry needs a row read unless its mask is full. In the cycle after its
+read is granted, the row on ``rd_rdata`` is merged under the store bytes, and
+the merged row is what the entry writes. The store-buffer entry keeps only
+the store's own bytes and mask, so forwarding does not change.
+
+Issue
+~~~~~
+
+An entry is ready to write in a cycle when all of the following hold:
+
+* it needs no read, its read is done, or its read was granted in the
+  previous cycle (the write then carries the row merged in this cycle),
+* no older entry of the same row address is in the queue,
+* ``tx_abort`` is low,
+* none of ``snp_s2_valid``, ``victim_inval_valid`` and ``fill_inst_valid``
+  names its set and way.
+
+An entry is ready to read when it needs a read, its read has not been granted
+yet, no older entry of the same row address is in the queue, and
+``tx_abort`` is low. The younger of two entries of one row therefore reads
+only after the older has written.
+
+The candidates are chosen from the ready entries whose way is in neither
+``snp_resv_ways`` nor ``fill_resv_ways``. Write candidates are taken first,
+oldest first, up to two, each on a way that no earlier candidate uses. Read
+candidates follow, oldest first, up to two, each on a way that no write
+candidate and no earlier read candidate uses. At most four ways are thus
+named in a cycle, all different, and the choice does not depend on the load.
+
+A candidate is granted unless ``ld_req`` is high, ``ld_way`` is its way, and
+either ``ld_urgent`` is high or the candidate is not ahead of the load. A
+candidate is ahead of the load when its entry is urgent or ``pressure`` is
+high. The load is granted when ``ld_req`` is high, its way is in neither
+reservation vector, and, unless ``ld_urgent`` is high, no candidate on its way
+is ahead of it. Otherwise the load replays C1. ``adl_data`` applies the same
+rule to the same signals, and no grant is returned between the two units.
+
+A granted read leaves the entry in the queue. A granted write frees the
+entry at the end of the cycle, raises its ``free`` bit and its write report,
+and leaves its line M, with W set when the entry is transactional.
+
+Urgency
+~~~~~~~
+
+Each entry counts lost cycles from 0 to 4, over its read and its write
+together. A cycle is lost when the entry is ready to read or to write, is not
+granted, and its way is in ``snp_resv_ways`` or ``fill_resv_ways`` or is
+granted to the load. The count starts at 0 when the entry enters and is kept
+until it is written or cancelled. An entry whose count is 4 is urgent from the
+next cycle on (``rd_urgent``, ``wr_urgent``).
+
+Cancellation
+~~~~~~~~~~~~
+
+An entry is cancelled at the end of a cycle in which ``snp_s2_valid``,
+``victim_inval_valid`` or ``fill_inst_valid`` names its set and way, and every
+entry is cancelled at the end of a cycle in which ``tx_abort`` is high. A
+cancelled entry leaves its slot and raises its ``retry`` bit in that cycle.
+Because no write is ready in such a cycle, an entry is never written and
+cancelled at once. A read granted in that cycle is dropped with the entry.
+
 Snoop pipe and tags
 -------------------
 
