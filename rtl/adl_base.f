@@ -18,6 +18,7 @@ rtl/adl_data.sv
 // load and store pipeline
 rtl/adl_pipe_load.sv
 rtl/adl_pipe_sbuf.sv
+rtl/adl_pipe_dqueue.sv
 rtl/adl_pipe_drain.sv
 rtl/adl_pipe.sv
 

@@ -22,9 +22,9 @@ smtbmc bitwuzla
 # clock gate replaced by formal stand-ins; the simulation checks at the end of
 # adl_l1 are left out through SYNTHESIS
 read_slang fv_assert.sv fv_assume.sv fv_cover.sv
-base: read_slang --ignore-assertions -D SYNTHESIS --top fv_single_writer adl_pkg.sv adl_sig_h3_pkg.sv adl_reset_sync.sv fv_clock_gate.sv fakeram_256x128.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_data.sv adl_pipe_load.sv adl_pipe_sbuf.sv adl_pipe_drain.sv adl_pipe.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv adl_txc.sv adl_sig.sv adl_regs.sv adl_l1.sv fv_single_writer.sv
-cover: read_slang --ignore-assertions -D SYNTHESIS -G Focus=1 --top fv_single_writer adl_pkg.sv adl_sig_h3_pkg.sv adl_reset_sync.sv fv_clock_gate.sv fakeram_256x128.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_data.sv adl_pipe_load.sv adl_pipe_sbuf.sv adl_pipe_drain.sv adl_pipe.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv adl_txc.sv adl_sig.sv adl_regs.sv adl_l1.sv fv_single_writer.sv
-sig: read_slang --ignore-assertions -D SYNTHESIS -G SigBuild=1 --top fv_single_writer adl_pkg.sv adl_sig_h3_pkg.sv adl_reset_sync.sv fv_clock_gate.sv fakeram_256x128.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_data.sv adl_pipe_load.sv adl_pipe_sbuf.sv adl_pipe_drain.sv adl_pipe.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv adl_txc.sv adl_sig.sv adl_regs.sv adl_l1.sv fv_single_writer.sv
+base: read_slang --ignore-assertions -D SYNTHESIS --top fv_single_writer adl_pkg.sv adl_sig_h3_pkg.sv adl_reset_sync.sv fv_clock_gate.sv fakeram_256x128.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_data.sv adl_pipe_load.sv adl_pipe_sbuf.sv adl_pipe_dqueue.sv adl_pipe_drain.sv adl_pipe.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv adl_txc.sv adl_sig.sv adl_regs.sv adl_l1.sv fv_single_writer.sv
+cover: read_slang --ignore-assertions -D SYNTHESIS -G Focus=1 --top fv_single_writer adl_pkg.sv adl_sig_h3_pkg.sv adl_reset_sync.sv fv_clock_gate.sv fakeram_256x128.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_data.sv adl_pipe_load.sv adl_pipe_sbuf.sv adl_pipe_dqueue.sv adl_pipe_drain.sv adl_pipe.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv adl_txc.sv adl_sig.sv adl_regs.sv adl_l1.sv fv_single_writer.sv
+sig: read_slang --ignore-assertions -D SYNTHESIS -G SigBuild=1 --top fv_single_writer adl_pkg.sv adl_sig_h3_pkg.sv adl_reset_sync.sv fv_clock_gate.sv fakeram_256x128.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_data.sv adl_pipe_load.sv adl_pipe_sbuf.sv adl_pipe_dqueue.sv adl_pipe_drain.sv adl_pipe.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv adl_txc.sv adl_sig.sv adl_regs.sv adl_l1.sv fv_single_writer.sv
 prep -top fv_single_writer
 flatten
 # warm start: line state and pseudo-LRU are free through the reset cycle and
@@ -50,6 +50,7 @@ rtl/adl_tag.sv
 rtl/adl_data.sv
 rtl/adl_pipe_load.sv
 rtl/adl_pipe_sbuf.sv
+rtl/adl_pipe_dqueue.sv
 rtl/adl_pipe_drain.sv
 rtl/adl_pipe.sv
 rtl/adl_miss_mshr.sv
