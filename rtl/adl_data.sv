@@ -10,23 +10,25 @@ module adl_data
     input  logic                          ld_data_req_i,
     input  logic [          WayWidth-1:0] ld_data_way_i,
     input  logic [DataMacroAddrWidth-1:0] ld_data_row_i,
-    output logic                          ld_data_gnt_o,
     output logic [           RowBits-1:0] ld_data_rdata_o,
     input  logic                          ld_data_urgent_i,
 
-    // drain read and write
-    input  logic                          dr_data_rd_req_i,
-    input  logic [          WayWidth-1:0] dr_data_rd_way_i,
-    input  logic [DataMacroAddrWidth-1:0] dr_data_rd_row_i,
-    input  logic                          dr_data_urgent_i,
-    input  logic                          dr_data_pressure_i,
-    output logic                          dr_data_rd_gnt_o,
-    output logic [           RowBits-1:0] dr_data_rdata_o,
-    input  logic                          dr_data_wr_req_i,
-    input  logic [          WayWidth-1:0] dr_data_wr_way_i,
-    input  logic [DataMacroAddrWidth-1:0] dr_data_wr_row_i,
-    input  logic [           RowBits-1:0] dr_data_wdata_i,
-    output logic                          dr_data_wr_gnt_o,
+    // ways taken by the snoop and the fill engine, from their flops
+    input logic [NumWays-1:0] snp_resv_ways_i,
+    input logic [NumWays-1:0] fill_resv_ways_i,
+
+    // drain reads and writes, element 0 the older
+    input  logic [1:0]                               dr_data_rd_req_i,
+    input  logic [1:0][          WayWidth-1:0]       dr_data_rd_way_i,
+    input  logic [1:0][DataMacroAddrWidth-1:0]       dr_data_rd_row_i,
+    input  logic [1:0]                               dr_data_rd_urgent_i,
+    output logic [1:0][           RowBits-1:0]       dr_data_rdata_o,
+    input  logic [1:0]                               dr_data_wr_req_i,
+    input  logic [1:0][          WayWidth-1:0]       dr_data_wr_way_i,
+    input  logic [1:0][DataMacroAddrWidth-1:0]       dr_data_wr_row_i,
+    input  logic [1:0][           RowBits-1:0]       dr_data_wdata_i,
+    input  logic [1:0]                               dr_data_wr_urgent_i,
+    input  logic                                     dr_data_pressure_i,
 
     // fill and victim engine
     input  logic                          fill_data_req_i,
@@ -75,61 +77,87 @@ module adl_data
   assign view_row   = capture_valid_q ? capture_row_q : rb_row_q;
   assign view_data  = capture_valid_q ? macro_rdata[capture_way_q] : rb_data_q;
 
-  // The row compare and the buffered way are decoded ahead of the load way,
-  // which comes from the tag compare of the same cycle and passes through a
-  // decode and an and only.
-  logic               ld_rb_row;
-  logic               dr_rb_row;
-  logic [NumWays-1:0] view_ways;
-  logic               ld_rb_hit;
-  logic               dr_rb_hit;
+  // Grants. The pipe applies the same rule to the same inputs, so none is
+  // returned. A read that the row buffer serves still counts for its way.
+  logic [NumWays-1:0] resv_ways;
+  logic [NumWays-1:0] ld_way_hot;
+  logic [NumWays-1:0] ahead_ways;
+  logic               ld_gnt;
+  logic [1:0]         rd_gnt;
+  logic [1:0]         wr_gnt;
 
-  assign ld_rb_row = view_valid && ld_data_row_i == view_row;
-  assign dr_rb_row = view_valid && dr_data_rd_row_i == view_row;
-  assign view_ways = NumWays'(1) << view_way;
-  assign ld_rb_hit = ld_data_req_i && ld_rb_row && ld_data_way_i == view_way;
-  assign dr_rb_hit = dr_data_rd_req_i && dr_rb_row && dr_data_rd_way_i == view_way;
+  assign resv_ways  = snp_resv_ways_i | fill_resv_ways_i;
+  assign ld_way_hot = ld_data_req_i ? NumWays'(1) << ld_data_way_i : '0;
 
-  // per-way requests
+  always_comb begin
+    ahead_ways = '0;
+    for (int p = 0; p < 2; p++) begin
+      if (dr_data_wr_req_i[p] && (dr_data_wr_urgent_i[p] || dr_data_pressure_i)) begin
+        ahead_ways = ahead_ways | (NumWays'(1) << dr_data_wr_way_i[p]);
+      end
+      if (dr_data_rd_req_i[p] && (dr_data_rd_urgent_i[p] || dr_data_pressure_i)) begin
+        ahead_ways = ahead_ways | (NumWays'(1) << dr_data_rd_way_i[p]);
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      wr_gnt[p] = dr_data_wr_req_i[p] &&
+          !(ld_data_req_i && ld_data_way_i == dr_data_wr_way_i[p] &&
+            (ld_data_urgent_i || !(dr_data_wr_urgent_i[p] || dr_data_pressure_i)));
+      rd_gnt[p] = dr_data_rd_req_i[p] &&
+          !(ld_data_req_i && ld_data_way_i == dr_data_rd_way_i[p] &&
+            (ld_data_urgent_i || !(dr_data_rd_urgent_i[p] || dr_data_pressure_i)));
+    end
+  end
+
+  assign ld_gnt = ld_data_req_i && !(|(ld_way_hot & resv_ways)) &&
+                  (ld_data_urgent_i || !(|(ld_way_hot & ahead_ways)));
+
+  // row buffer hits
+  logic       ld_rb_hit;
+  logic [1:0] rd_rb_hit;
+
+  assign ld_rb_hit = ld_gnt && view_valid && ld_data_row_i == view_row &&
+                     ld_data_way_i == view_way;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      rd_rb_hit[p] = rd_gnt[p] && view_valid && dr_data_rd_row_i[p] == view_row &&
+                     dr_data_rd_way_i[p] == view_way;
+    end
+  end
+
+  // per-way clients
   logic [NumWays-1:0] snp_on;
   logic [NumWays-1:0] fill_on;
   logic [NumWays-1:0] ld_on;
-  logic [NumWays-1:0] dr_wr_on;
-  logic [NumWays-1:0] dr_rd_on;
+  logic [NumWays-1:0] wr_on;
+  logic [NumWays-1:0] rd_on;
+  logic [NumWays-1:0] wr_port;
+  logic [NumWays-1:0] rd_port;
 
   always_comb begin
     for (int way = 0; way < NumWays; way++) begin
       snp_on[way] = snp_data_req_i && snp_data_way_i == WayWidth'(way);
-      fill_on[way] = fill_data_req_i && fill_data_way_i == WayWidth'(way);
-      ld_on[way] = ld_data_req_i && !(ld_rb_row && view_ways[way]) &&
-                   ld_data_way_i == WayWidth'(way);
-      dr_wr_on[way] = dr_data_wr_req_i && dr_data_wr_way_i == WayWidth'(way);
-      dr_rd_on[way] = dr_data_rd_req_i && !(dr_rb_row && view_ways[way]) &&
-                      dr_data_rd_way_i == WayWidth'(way);
+      fill_on[way] = fill_data_req_i && fill_data_way_i == WayWidth'(way) && !snp_on[way];
+      ld_on[way] = ld_gnt && !ld_rb_hit && ld_data_way_i == WayWidth'(way);
+      wr_on[way] = 1'b0;
+      rd_on[way] = 1'b0;
+      wr_port[way] = 1'b0;
+      rd_port[way] = 1'b0;
+      for (int p = 0; p < 2; p++) begin
+        if (wr_gnt[p] && dr_data_wr_way_i[p] == WayWidth'(way)) begin
+          wr_on[way] = 1'b1;
+          wr_port[way] = p[0];
+        end
+        if (rd_gnt[p] && !rd_rb_hit[p] && dr_data_rd_way_i[p] == WayWidth'(way)) begin
+          rd_on[way] = 1'b1;
+          rd_port[way] = p[0];
+        end
+      end
     end
   end
 
-  // per-way arbitration
-  // Occupancy alone puts the drain ahead of the load only until the load has
-  // lost twice, so a store stream cannot hold a load in C1.
-  logic               drain_first;
-  logic [NumWays-1:0] fill_win;
-  logic [NumWays-1:0] ld_win;
-  logic [NumWays-1:0] dr_wr_win;
-  logic [NumWays-1:0] dr_rd_win;
-  logic [NumWays-1:0] snoop_or_fill;
-
-  assign drain_first = dr_data_urgent_i | (dr_data_pressure_i & ~ld_data_urgent_i);
-  assign snoop_or_fill = snp_on | fill_on;
-  assign fill_win = fill_on & ~snp_on;
-  assign ld_win = ld_on & ~snoop_or_fill & ~({NumWays{drain_first}} & (dr_wr_on | dr_rd_on));
-  assign dr_wr_win = dr_wr_on & ~snoop_or_fill & ~({NumWays{~drain_first}} & ld_on);
-  assign dr_rd_win = dr_rd_on & ~snoop_or_fill & ~({NumWays{~drain_first}} & ld_on) & ~dr_wr_on;
-
-  assign ld_data_gnt_o = ld_rb_hit | (|ld_win);
-  assign dr_data_rd_gnt_o = dr_rb_hit | (|dr_rd_win);
-  assign dr_data_wr_gnt_o = |dr_wr_win;
-  assign fill_data_gnt_o = |fill_win;
+  assign fill_data_gnt_o = |fill_on;
 
   // macros, with the load address selected last because its way arrives late
   logic      [NumWays-1:0] macro_req;
@@ -145,17 +173,17 @@ module adl_data
         other_addr = snp_data_row_i;
       end else if (fill_on[way]) begin
         other_addr = fill_data_row_i;
-      end else if (dr_wr_on[way]) begin
-        other_addr = dr_data_wr_row_i;
+      end else if (wr_on[way]) begin
+        other_addr = dr_data_wr_row_i[wr_port[way]];
       end else begin
-        other_addr = dr_data_rd_row_i;
+        other_addr = dr_data_rd_row_i[rd_port[way]];
       end
     end
 
-    assign macro_req[way] = snp_on[way] | fill_on[way] | ld_on[way] | dr_wr_on[way] | dr_rd_on[way];
-    assign macro_we[way] = fill_win[way] ? fill_data_we_i : dr_wr_win[way];
-    assign macro_addr[way] = ld_win[way] ? ld_data_row_i : other_addr;
-    assign macro_wdata[way] = fill_on[way] ? fill_data_wdata_i : dr_data_wdata_i;
+    assign macro_req[way] = snp_on[way] | fill_on[way] | ld_on[way] | wr_on[way] | rd_on[way];
+    assign macro_we[way] = fill_on[way] ? fill_data_we_i : wr_on[way];
+    assign macro_addr[way] = ld_on[way] ? ld_data_row_i : other_addr;
+    assign macro_wdata[way] = fill_on[way] ? fill_data_wdata_i : dr_data_wdata_i[wr_port[way]];
 
     adl_sram_1rw #(
         .Words(DataMacroWords),
@@ -172,19 +200,30 @@ module adl_data
 
   assign data_enables_o = macro_req;
 
-  // row buffer update
+  // Row buffer update. A load's macro read is kept ahead of drain reads,
+  // because the store of an in-place update then drains without a read.
   logic                     capture_valid_d;
   logic      [WayWidth-1:0] capture_way_d;
   row_addr_t                capture_row_d;
-  logic                     rb_write_hit;
+  logic      [         1:0] rd_macro;
+  logic      [         1:0] rb_write_hit;
   logic                     rb_fill_hit;
 
-  assign capture_valid_d = |ld_win | |dr_rd_win;
-  assign capture_way_d = |ld_win ? ld_data_way_i : dr_data_rd_way_i;
-  assign capture_row_d = |ld_win ? ld_data_row_i : dr_data_rd_row_i;
-  assign rb_write_hit = view_valid && |dr_wr_win && dr_data_wr_way_i == view_way &&
-                        dr_data_wr_row_i == view_row;
-  assign rb_fill_hit = view_valid && |fill_win && fill_data_we_i && fill_data_way_i == view_way &&
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      rd_macro[p] = rd_gnt[p] && !rd_rb_hit[p];
+      rb_write_hit[p] = view_valid && wr_gnt[p] && dr_data_wr_way_i[p] == view_way &&
+                        dr_data_wr_row_i[p] == view_row;
+    end
+  end
+
+  assign capture_valid_d = |ld_on | |rd_macro;
+  assign capture_way_d = |ld_on ? ld_data_way_i :
+                         rd_macro[0] ? dr_data_rd_way_i[0] : dr_data_rd_way_i[1];
+  assign capture_row_d = |ld_on ? ld_data_row_i :
+                         rd_macro[0] ? dr_data_rd_row_i[0] : dr_data_rd_row_i[1];
+  assign rb_fill_hit = view_valid && |fill_on && fill_data_we_i &&
+                       fill_data_way_i == view_way &&
                        fill_data_row_i[DataMacroAddrWidth-1:RowSelWidth] ==
                        view_row[DataMacroAddrWidth-1:RowSelWidth];
 
@@ -209,34 +248,36 @@ module adl_data
   end
 
   always_ff @(posedge clk_i) begin
-    if (rb_write_hit) begin
-      rb_data_q <= dr_data_wdata_i;
+    if (rb_write_hit[0]) begin
+      rb_data_q <= dr_data_wdata_i[0];
+    end else if (rb_write_hit[1]) begin
+      rb_data_q <= dr_data_wdata_i[1];
     end else if (capture_valid_q) begin
       rb_data_q <= view_data;
     end
   end
 
   // read returns
-  logic                     ld_from_rb_q;
-  logic      [WayWidth-1:0] ld_way_q;
-  logic                     dr_from_rb_q;
-  logic      [WayWidth-1:0] dr_way_q;
-  logic      [WayWidth-1:0] fill_way_q;
-  logic      [WayWidth-1:0] snp_way_q;
-  row_data_t                rb_read_q;
+  logic                          ld_from_rb_q;
+  logic      [   WayWidth-1:0]   ld_way_q;
+  logic      [            1:0]   dr_from_rb_q;
+  logic      [1:0][WayWidth-1:0] dr_way_q;
+  logic      [   WayWidth-1:0]   fill_way_q;
+  logic      [   WayWidth-1:0]   snp_way_q;
+  row_data_t                     rb_read_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ld_from_rb_q <= 1'b0;
       ld_way_q <= '0;
-      dr_from_rb_q <= 1'b0;
+      dr_from_rb_q <= '0;
       dr_way_q <= '0;
       fill_way_q <= '0;
       snp_way_q <= '0;
     end else begin
       ld_from_rb_q <= ld_rb_hit;
       ld_way_q <= ld_data_way_i;
-      dr_from_rb_q <= dr_rb_hit;
+      dr_from_rb_q <= rd_rb_hit;
       dr_way_q <= dr_data_rd_way_i;
       fill_way_q <= fill_data_way_i;
       snp_way_q <= snp_data_way_i;
@@ -245,44 +286,63 @@ module adl_data
 
   // a buffer hit returns the row as it was before any write of the same cycle
   always_ff @(posedge clk_i) begin
-    if (ld_rb_hit || dr_rb_hit) begin
+    if (ld_rb_hit || |rd_rb_hit) begin
       rb_read_q <= view_data;
     end
   end
 
-  assign ld_data_rdata_o   = ld_from_rb_q ? rb_read_q : macro_rdata[ld_way_q];
-  assign dr_data_rdata_o   = dr_from_rb_q ? rb_read_q : macro_rdata[dr_way_q];
+  assign ld_data_rdata_o = ld_from_rb_q ? rb_read_q : macro_rdata[ld_way_q];
+  assign dr_data_rdata_o[0] = dr_from_rb_q[0] ? rb_read_q : macro_rdata[dr_way_q[0]];
+  assign dr_data_rdata_o[1] = dr_from_rb_q[1] ? rb_read_q : macro_rdata[dr_way_q[1]];
   assign fill_data_rdata_o = macro_rdata[fill_way_q];
-  assign snp_data_rdata_o  = macro_rdata[snp_way_q];
+  assign snp_data_rdata_o = macro_rdata[snp_way_q];
 
   // assertions
   for (genvar way = 0; way < NumWays; way++) begin : gen_way_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-        {snp_on[way], fill_win[way], ld_win[way], dr_wr_win[way], dr_rd_win[way]}
+        {snp_on[way], fill_on[way], ld_on[way], wr_on[way], rd_on[way]}
     ))
     else $error("data macro %0d given to two clients", way);
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     macro_req[way] |->
-                     snp_on[way] || fill_win[way] || ld_win[way] || dr_wr_win[way] ||
-                     dr_rd_win[way])
-    else $error("data macro %0d enabled without a winner", way);
   end
+
+  a_snoop_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (snp_on & ~snp_resv_ways_i) == '0)
+  else $error("snoop data read on a way it did not reserve");
+
+  a_fill_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fill_data_req_i |-> fill_resv_ways_i[fill_data_way_i] ||
+                   snp_resv_ways_i[fill_data_way_i])
+  else $error("fill access on a way it did not reserve");
+
+  a_drain_off_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!dr_data_rd_req_i[0] || !resv_ways[dr_data_rd_way_i[0]]) &&
+                   (!dr_data_rd_req_i[1] || !resv_ways[dr_data_rd_way_i[1]]) &&
+                   (!dr_data_wr_req_i[0] || !resv_ways[dr_data_wr_way_i[0]]) &&
+                   (!dr_data_wr_req_i[1] || !resv_ways[dr_data_wr_way_i[1]]))
+  else $error("drain candidate on a reserved way");
+
+  a_drain_ways_differ :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(dr_data_rd_req_i[0] && dr_data_wr_req_i[0] &&
+                     dr_data_rd_way_i[0] == dr_data_wr_way_i[0]) &&
+                   !(dr_data_rd_req_i[1] && dr_data_wr_req_i[0] &&
+                     dr_data_rd_way_i[1] == dr_data_wr_way_i[0]) &&
+                   !(dr_data_rd_req_i[0] && dr_data_wr_req_i[1] &&
+                     dr_data_rd_way_i[0] == dr_data_wr_way_i[1]) &&
+                   !(dr_data_rd_req_i[1] && dr_data_wr_req_i[1] &&
+                     dr_data_rd_way_i[1] == dr_data_wr_way_i[1]) &&
+                   !(dr_data_rd_req_i[0] && dr_data_rd_req_i[1] &&
+                     dr_data_rd_way_i[0] == dr_data_rd_way_i[1]) &&
+                   !(dr_data_wr_req_i[0] && dr_data_wr_req_i[1] &&
+                     dr_data_wr_way_i[0] == dr_data_wr_way_i[1]))
+  else $error("two drain requests on one way");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) ld_data_req_i |-> !$isunknown(
       {ld_data_way_i, ld_data_row_i}
   ))
   else $error("load read with an unknown way or row");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_data_rd_req_i |-> !$isunknown(
-      {dr_data_rd_way_i, dr_data_rd_row_i}
-  ))
-  else $error("drain read with an unknown way or row");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_data_wr_req_i |-> !$isunknown(
-      {dr_data_wr_way_i, dr_data_wr_row_i}
-  ))
-  else $error("drain write with an unknown way or row");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_data_req_i |-> !$isunknown(
       {fill_data_we_i, fill_data_way_i, fill_data_row_i}
@@ -294,48 +354,44 @@ module adl_data
   ))
   else $error("snoop read with an unknown way or row");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ld_rb_hit && (|ld_on)))
-  else $error("load served by the row buffer and a macro");
-
-  a_urgent_load_over_pressure :
+  a_urgent_load_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ld_data_req_i && ld_data_urgent_i && !dr_data_urgent_i &&
-                   !snoop_or_fill[ld_data_way_i] |-> ld_data_gnt_o)
-  else $error("urgent load lost its way to a drain that is not urgent");
-
-  a_urgent_drain_over_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dr_data_urgent_i && ld_on[dr_data_wr_way_i] && dr_wr_on[dr_data_wr_way_i] &&
-                   !snoop_or_fill[dr_data_wr_way_i] |-> dr_data_wr_gnt_o && !ld_data_gnt_o)
-  else $error("urgent drain write lost its way to a load");
+                   ld_data_req_i && ld_data_urgent_i && !resv_ways[ld_data_way_i] |-> ld_gnt)
+  else $error("load that replayed twice lost its way to a drain");
 
   a_urgency_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {dr_data_urgent_i, dr_data_pressure_i, ld_data_urgent_i}
+      {dr_data_rd_req_i, dr_data_wr_req_i, dr_data_rd_urgent_i, dr_data_wr_urgent_i,
+       dr_data_pressure_i, ld_data_urgent_i, ld_data_req_i, resv_ways}
   ))
-  else $error("urgency unknown");
+  else $error("data request or urgency unknown");
 
   // load against drain
   c_pressure_over_load :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    dr_data_pressure_i && !dr_data_urgent_i && !ld_data_urgent_i &&
-    |((dr_wr_win | dr_rd_win) & ld_on));
+    dr_data_pressure_i && !ld_data_urgent_i && |((wr_on | rd_on) & ld_way_hot));
 
-  c_urgent_load_over_pressure :
+  c_urgent_drain_over_load :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    dr_data_pressure_i && !dr_data_urgent_i && ld_data_urgent_i &&
-    |(ld_win & (dr_wr_on | dr_rd_on)));
+    !dr_data_pressure_i && !ld_data_urgent_i && ld_data_req_i && !ld_gnt &&
+    !resv_ways[ld_data_way_i]);
 
-  c_urgent_drain_over_urgent_load :
+  c_urgent_load_over_drain :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    dr_data_urgent_i && ld_data_urgent_i && |((dr_wr_win | dr_rd_win) & ld_on));
+    ld_data_urgent_i && ld_gnt && |(ld_way_hot & ahead_ways));
+
+  c_two_reads_two_writes :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) &rd_gnt && &wr_gnt);
 
   // row buffer
   c_rb_load :
   cover property (@(posedge clk_i) disable iff (!rst_ni) ld_rb_hit);
 
   c_rb_drain :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) dr_rb_hit);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |rd_rb_hit);
+
+  c_rb_load_and_drain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |ld_on && |rd_macro);
 
   c_rb_fill_clear :
   cover property (@(posedge clk_i) disable iff (!rst_ni) rb_fill_hit);

@@ -173,8 +173,6 @@ module adl_l1
   adl_line_state_t [              NumWays-1:0]               ld_state;
   logic            [             SetWidth-1:0]               dr_d1_state_set;
   adl_line_state_t [              NumWays-1:0]               dr_d1_state;
-  logic            [             SetWidth-1:0]               dr_d2_state_set;
-  adl_line_state_t [              NumWays-1:0]               dr_d2_state;
   logic            [             SetWidth-1:0]               snp_state_set;
   adl_line_state_t [              NumWays-1:0]               snp_state;
   logic            [Cfg.FillBufferEntries-1:0][SetWidth-1:0] fill_state_set;
@@ -195,13 +193,12 @@ module adl_l1
   // drain pipe and tag copy 1
   logic                                                     dr_tag_req;
   logic            [            SetWidth-1:0]               dr_tag_set;
-  logic                                                     dr_tag_gnt;
   logic            [       LineAddrWidth-1:0]               dr_tag_line;
   logic            [             NumWays-1:0]               dr_tag_hit_way;
-  logic                                                     dr_write_valid;
-  logic            [            SetWidth-1:0]               dr_write_set;
-  logic            [            WayWidth-1:0]               dr_write_way;
-  logic                                                     dr_write_tx;
+  logic            [                     1:0]               dr_write_valid;
+  logic            [                     1:0][SetWidth-1:0] dr_write_set;
+  logic            [                     1:0][WayWidth-1:0] dr_write_way;
+  logic            [                     1:0]               dr_write_tx;
 
   // snoop pipe and tag copy 1
   logic                                                     snp_tag_req;
@@ -237,21 +234,21 @@ module adl_l1
   logic                                                     ld_data_req;
   logic            [            WayWidth-1:0]               ld_data_way;
   logic            [  DataMacroAddrWidth-1:0]               ld_data_row;
-  logic                                                     ld_data_gnt;
   logic            [             RowBits-1:0]               ld_data_rdata;
-  logic                                                     dr_data_rd_req;
-  logic            [            WayWidth-1:0]               dr_data_rd_way;
-  logic            [  DataMacroAddrWidth-1:0]               dr_data_rd_row;
-  logic                                                     dr_data_urgent;
-  logic                                                     dr_data_pressure;
   logic                                                     ld_data_urgent;
-  logic                                                     dr_data_rd_gnt;
-  logic            [             RowBits-1:0]               dr_data_rdata;
-  logic                                                     dr_data_wr_req;
-  logic            [            WayWidth-1:0]               dr_data_wr_way;
-  logic            [  DataMacroAddrWidth-1:0]               dr_data_wr_row;
-  logic            [             RowBits-1:0]               dr_data_wdata;
-  logic                                                     dr_data_wr_gnt;
+  logic            [             NumWays-1:0]               snp_resv_ways;
+  logic            [             NumWays-1:0]               fill_resv_ways;
+  logic            [                     1:0]               dr_data_rd_req;
+  logic [1:0][          WayWidth-1:0]                       dr_data_rd_way;
+  logic [1:0][DataMacroAddrWidth-1:0]                       dr_data_rd_row;
+  logic            [                     1:0]               dr_data_rd_urgent;
+  logic [1:0][           RowBits-1:0]                       dr_data_rdata;
+  logic            [                     1:0]               dr_data_wr_req;
+  logic [1:0][          WayWidth-1:0]                       dr_data_wr_way;
+  logic [1:0][DataMacroAddrWidth-1:0]                       dr_data_wr_row;
+  logic [1:0][           RowBits-1:0]                       dr_data_wdata;
+  logic            [                     1:0]               dr_data_wr_urgent;
+  logic                                                     dr_data_pressure;
   logic                                                     fill_data_req;
   logic                                                     fill_data_we;
   logic            [            WayWidth-1:0]               fill_data_way;
@@ -263,6 +260,16 @@ module adl_l1
   logic            [            WayWidth-1:0]               snp_data_way;
   logic            [  DataMacroAddrWidth-1:0]               snp_data_row;
   logic            [             RowBits-1:0]               snp_data_rdata;
+
+  // the drain computes its copy 1 grant itself and reads no line state after D1
+  logic                                                     dr_tag_gnt_unused;
+  adl_line_state_t [              NumWays-1:0]               dr_d2_state_unused;
+  logic                                                     tag_outputs_unused;
+  assign tag_outputs_unused = ^{dr_tag_gnt_unused, dr_d2_state_unused};
+
+  // way reservations, decoded from the requests until the snoop and fill units drive them
+  assign snp_resv_ways  = snp_data_req ? NumWays'(1) << snp_data_way : '0;
+  assign fill_resv_ways = fill_data_req ? NumWays'(1) << fill_data_way : '0;
 
   // clean copies
   logic                                                     dr_clean_busy;
@@ -292,9 +299,9 @@ module adl_l1
   logic                                                     dr_d1_valid;
   logic            [       LineAddrWidth-1:0]               dr_d1_line;
   logic                                                     dr_d1_tx;
-  logic                                                     dr_d2_valid;
-  logic            [       LineAddrWidth-1:0]               dr_d2_line;
-  logic                                                     dr_d2_tx;
+  logic            [                     3:0]               dr_q_valid;
+  logic [3:0][     LineAddrWidth-1:0]                       dr_q_line;
+  logic            [                     3:0]               dr_q_tx;
   logic                                                     ld_c1_tx_valid;
   logic            [       LineAddrWidth-1:0]               ld_c1_line;
   logic                                                     ld_c2_tx_valid;
@@ -403,8 +410,6 @@ module adl_l1
       .ld_state_i          (ld_state),
       .dr_d1_state_set_o   (dr_d1_state_set),
       .dr_d1_state_i       (dr_d1_state),
-      .dr_d2_state_set_o   (dr_d2_state_set),
-      .dr_d2_state_i       (dr_d2_state),
       .ld_tag_req_o        (ld_tag_req),
       .ld_tag_set_o        (ld_tag_set),
       .ld_tag_gnt_i        (ld_tag_gnt),
@@ -416,7 +421,9 @@ module adl_l1
       .ld_touch_tx_o       (ld_touch_tx),
       .dr_tag_req_o        (dr_tag_req),
       .dr_tag_set_o        (dr_tag_set),
-      .dr_tag_gnt_i        (dr_tag_gnt),
+      .snp_tag_req_i       (snp_tag_req),
+      .fill_tag_wr_req_i   (fill_tag_wr_req),
+      .fill_tag_rd_req_i   (fill_tag_rd_req),
       .dr_tag_line_o       (dr_tag_line),
       .dr_tag_hit_way_i    (dr_tag_hit_way),
       .dr_write_valid_o    (dr_write_valid),
@@ -426,21 +433,21 @@ module adl_l1
       .ld_data_req_o       (ld_data_req),
       .ld_data_way_o       (ld_data_way),
       .ld_data_row_o       (ld_data_row),
-      .ld_data_gnt_i       (ld_data_gnt),
       .ld_data_rdata_i     (ld_data_rdata),
       .ld_data_urgent_o    (ld_data_urgent),
+      .snp_resv_ways_i     (snp_resv_ways),
+      .fill_resv_ways_i    (fill_resv_ways),
       .dr_data_rd_req_o    (dr_data_rd_req),
       .dr_data_rd_way_o    (dr_data_rd_way),
       .dr_data_rd_row_o    (dr_data_rd_row),
-      .dr_data_urgent_o    (dr_data_urgent),
-      .dr_data_pressure_o  (dr_data_pressure),
-      .dr_data_rd_gnt_i    (dr_data_rd_gnt),
+      .dr_data_rd_urgent_o (dr_data_rd_urgent),
       .dr_data_rdata_i     (dr_data_rdata),
       .dr_data_wr_req_o    (dr_data_wr_req),
       .dr_data_wr_way_o    (dr_data_wr_way),
       .dr_data_wr_row_o    (dr_data_wr_row),
       .dr_data_wdata_o     (dr_data_wdata),
-      .dr_data_wr_gnt_i    (dr_data_wr_gnt),
+      .dr_data_wr_urgent_o (dr_data_wr_urgent),
+      .dr_data_pressure_o  (dr_data_pressure),
       .ld_miss_valid_o     (ld_miss_valid),
       .ld_miss_o           (ld_miss),
       .ld_miss_room1_i     (ld_miss_room1),
@@ -464,9 +471,9 @@ module adl_l1
       .dr_d1_valid_o       (dr_d1_valid),
       .dr_d1_line_o        (dr_d1_line),
       .dr_d1_tx_o          (dr_d1_tx),
-      .dr_d2_valid_o       (dr_d2_valid),
-      .dr_d2_line_o        (dr_d2_line),
-      .dr_d2_tx_o          (dr_d2_tx),
+      .dr_q_valid_o        (dr_q_valid),
+      .dr_q_line_o         (dr_q_line),
+      .dr_q_tx_o           (dr_q_tx),
       .ld_c1_tx_valid_o    (ld_c1_tx_valid),
       .ld_c1_line_o        (ld_c1_line),
       .ld_c2_tx_valid_o    (ld_c2_tx_valid),
@@ -478,6 +485,9 @@ module adl_l1
       .victim_inval_valid_i(victim_inval_valid),
       .victim_inval_set_i  (victim_inval_set),
       .victim_inval_way_i  (victim_inval_way),
+      .fill_inst_valid_i   (fill_tag_wr_req & fill_tag_wr_gnt),
+      .fill_inst_set_i     (fill_tag_wr_set),
+      .fill_inst_way_i     (fill_tag_wr_way),
       .tx_active_i         (tx_active),
       .tx_aborted_i        (tx_aborted),
       .tx_abort_i          (tx_abort),
@@ -498,8 +508,8 @@ module adl_l1
       .ld_state_o          (ld_state),
       .dr_d1_state_set_i   (dr_d1_state_set),
       .dr_d1_state_o       (dr_d1_state),
-      .dr_d2_state_set_i   (dr_d2_state_set),
-      .dr_d2_state_o       (dr_d2_state),
+      .dr_d2_state_set_i   ('0),
+      .dr_d2_state_o       (dr_d2_state_unused),
       .snp_state_set_i     (snp_state_set),
       .snp_state_o         (snp_state),
       .fill_state_set_i    (fill_state_set),
@@ -516,7 +526,7 @@ module adl_l1
       .ld_touch_tx_i       (ld_touch_tx),
       .dr_tag_req_i        (dr_tag_req),
       .dr_tag_set_i        (dr_tag_set),
-      .dr_tag_gnt_o        (dr_tag_gnt),
+      .dr_tag_gnt_o        (dr_tag_gnt_unused),
       .dr_tag_line_i       (dr_tag_line),
       .dr_tag_hit_way_o    (dr_tag_hit_way),
       .dr_write_valid_i    (dr_write_valid),
@@ -562,21 +572,21 @@ module adl_l1
       .ld_data_req_i     (ld_data_req),
       .ld_data_way_i     (ld_data_way),
       .ld_data_row_i     (ld_data_row),
-      .ld_data_gnt_o     (ld_data_gnt),
       .ld_data_rdata_o   (ld_data_rdata),
       .ld_data_urgent_i  (ld_data_urgent),
+      .snp_resv_ways_i   (snp_resv_ways),
+      .fill_resv_ways_i  (fill_resv_ways),
       .dr_data_rd_req_i  (dr_data_rd_req),
       .dr_data_rd_way_i  (dr_data_rd_way),
       .dr_data_rd_row_i  (dr_data_rd_row),
-      .dr_data_urgent_i  (dr_data_urgent),
-      .dr_data_pressure_i(dr_data_pressure),
-      .dr_data_rd_gnt_o  (dr_data_rd_gnt),
+      .dr_data_rd_urgent_i(dr_data_rd_urgent),
       .dr_data_rdata_o   (dr_data_rdata),
       .dr_data_wr_req_i  (dr_data_wr_req),
       .dr_data_wr_way_i  (dr_data_wr_way),
       .dr_data_wr_row_i  (dr_data_wr_row),
       .dr_data_wdata_i   (dr_data_wdata),
-      .dr_data_wr_gnt_o  (dr_data_wr_gnt),
+      .dr_data_wr_urgent_i(dr_data_wr_urgent),
+      .dr_data_pressure_i(dr_data_pressure),
       .fill_data_req_i   (fill_data_req),
       .fill_data_we_i    (fill_data_we),
       .fill_data_way_i   (fill_data_way),
@@ -727,9 +737,9 @@ module adl_l1
       .dr_d1_valid_i     (dr_d1_valid),
       .dr_d1_line_i      (dr_d1_line),
       .dr_d1_tx_i        (dr_d1_tx),
-      .dr_d2_valid_i     (dr_d2_valid),
-      .dr_d2_line_i      (dr_d2_line),
-      .dr_d2_tx_i        (dr_d2_tx),
+      .dr_q_valid_i      (dr_q_valid),
+      .dr_q_line_i       (dr_q_line),
+      .dr_q_tx_i         (dr_q_tx),
       .ld_c1_tx_valid_i  (ld_c1_tx_valid),
       .ld_c1_line_i      (ld_c1_line),
       .ld_c2_tx_valid_i  (ld_c2_tx_valid),
@@ -1002,8 +1012,10 @@ module adl_l1
       data_clients[way] = (snp_data_req && snp_data_way == WayWidth'(way)) ||
           (fill_data_req && fill_data_way == WayWidth'(way)) ||
           (ld_data_req && ld_data_way == WayWidth'(way)) ||
-          (dr_data_rd_req && dr_data_rd_way == WayWidth'(way)) ||
-          (dr_data_wr_req && dr_data_wr_way == WayWidth'(way));
+          (dr_data_rd_req[0] && dr_data_rd_way[0] == WayWidth'(way)) ||
+          (dr_data_rd_req[1] && dr_data_rd_way[1] == WayWidth'(way)) ||
+          (dr_data_wr_req[0] && dr_data_wr_way[0] == WayWidth'(way)) ||
+          (dr_data_wr_req[1] && dr_data_wr_way[1] == WayWidth'(way));
     end
     tag_clients[0] = ld_tag_req || fill_tag_wr_req;
     tag_clients[1] = snp_tag_req || fill_tag_wr_req || fill_tag_rd_req || dr_tag_req;

@@ -5,7 +5,8 @@ module adl_pipe
     parameter type load_req_t = adl_load_req_t,
     parameter type load_rsp_t = adl_load_rsp_t,
     parameter type store_req_t = adl_store_req_t,
-    localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries)
+    localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries),
+    localparam int unsigned QueueSlots = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,13 +23,11 @@ module adl_pipe
     output logic       st_req_ready_o,
     input  store_req_t st_req_i,
 
-    // line state of the c1, d1 and d2 sets
+    // line state of the c1 and d1 sets
     output logic            [SetWidth-1:0] ld_state_set_o,
     input  adl_line_state_t [ NumWays-1:0] ld_state_i,
     output logic            [SetWidth-1:0] dr_d1_state_set_o,
     input  adl_line_state_t [ NumWays-1:0] dr_d1_state_i,
-    output logic            [SetWidth-1:0] dr_d2_state_set_o,
-    input  adl_line_state_t [ NumWays-1:0] dr_d2_state_i,
 
     // tag copy 0
     output logic                     ld_tag_req_o,
@@ -42,35 +41,37 @@ module adl_pipe
     output logic                     ld_touch_tx_o,
 
     // tag copy 1
-    output logic                     dr_tag_req_o,
-    output logic [     SetWidth-1:0] dr_tag_set_o,
-    input  logic                     dr_tag_gnt_i,
-    output logic [LineAddrWidth-1:0] dr_tag_line_o,
-    input  logic [      NumWays-1:0] dr_tag_hit_way_i,
-    output logic                     dr_write_valid_o,
-    output logic [     SetWidth-1:0] dr_write_set_o,
-    output logic [     WayWidth-1:0] dr_write_way_o,
-    output logic                     dr_write_tx_o,
+    output logic                          dr_tag_req_o,
+    output logic [          SetWidth-1:0] dr_tag_set_o,
+    input  logic                          snp_tag_req_i,
+    input  logic                          fill_tag_wr_req_i,
+    input  logic                          fill_tag_rd_req_i,
+    output logic [     LineAddrWidth-1:0] dr_tag_line_o,
+    input  logic [           NumWays-1:0] dr_tag_hit_way_i,
+    output logic [                   1:0] dr_write_valid_o,
+    output logic [1:0][       SetWidth-1:0] dr_write_set_o,
+    output logic [1:0][       WayWidth-1:0] dr_write_way_o,
+    output logic [                   1:0] dr_write_tx_o,
 
     // data array
-    output logic                          ld_data_req_o,
-    output logic [          WayWidth-1:0] ld_data_way_o,
-    output logic [DataMacroAddrWidth-1:0] ld_data_row_o,
-    input  logic                          ld_data_gnt_i,
-    input  logic [           RowBits-1:0] ld_data_rdata_i,
-    output logic                          ld_data_urgent_o,
-    output logic                          dr_data_rd_req_o,
-    output logic [          WayWidth-1:0] dr_data_rd_way_o,
-    output logic [DataMacroAddrWidth-1:0] dr_data_rd_row_o,
-    output logic                          dr_data_urgent_o,
-    output logic                          dr_data_pressure_o,
-    input  logic                          dr_data_rd_gnt_i,
-    input  logic [           RowBits-1:0] dr_data_rdata_i,
-    output logic                          dr_data_wr_req_o,
-    output logic [          WayWidth-1:0] dr_data_wr_way_o,
-    output logic [DataMacroAddrWidth-1:0] dr_data_wr_row_o,
-    output logic [           RowBits-1:0] dr_data_wdata_o,
-    input  logic                          dr_data_wr_gnt_i,
+    input  logic [           NumWays-1:0]        snp_resv_ways_i,
+    input  logic [           NumWays-1:0]        fill_resv_ways_i,
+    output logic                                 ld_data_req_o,
+    output logic [          WayWidth-1:0]        ld_data_way_o,
+    output logic [DataMacroAddrWidth-1:0]        ld_data_row_o,
+    input  logic [           RowBits-1:0]        ld_data_rdata_i,
+    output logic                                 ld_data_urgent_o,
+    output logic [                   1:0]        dr_data_rd_req_o,
+    output logic [1:0][        WayWidth-1:0]     dr_data_rd_way_o,
+    output logic [1:0][DataMacroAddrWidth-1:0]   dr_data_rd_row_o,
+    output logic [                   1:0]        dr_data_rd_urgent_o,
+    input  logic [1:0][         RowBits-1:0]     dr_data_rdata_i,
+    output logic [                   1:0]        dr_data_wr_req_o,
+    output logic [1:0][        WayWidth-1:0]     dr_data_wr_way_o,
+    output logic [1:0][DataMacroAddrWidth-1:0]   dr_data_wr_row_o,
+    output logic [1:0][         RowBits-1:0]     dr_data_wdata_o,
+    output logic [                   1:0]        dr_data_wr_urgent_o,
+    output logic                                 dr_data_pressure_o,
 
     // miss unit
     output logic                                  ld_miss_valid_o,
@@ -100,9 +101,9 @@ module adl_pipe
     output logic                     dr_d1_valid_o,
     output logic [LineAddrWidth-1:0] dr_d1_line_o,
     output logic                     dr_d1_tx_o,
-    output logic                     dr_d2_valid_o,
-    output logic [LineAddrWidth-1:0] dr_d2_line_o,
-    output logic                     dr_d2_tx_o,
+    output logic [QueueSlots-1:0]                    dr_q_valid_o,
+    output logic [QueueSlots-1:0][LineAddrWidth-1:0] dr_q_line_o,
+    output logic [QueueSlots-1:0]                    dr_q_tx_o,
     output logic                     ld_c1_tx_valid_o,
     output logic [LineAddrWidth-1:0] ld_c1_line_o,
     output logic                     ld_c2_tx_valid_o,
@@ -112,10 +113,13 @@ module adl_pipe
     input  logic [     WayWidth-1:0] snp_s2_way_i,
     input  logic                     snp_s2_inval_i,
 
-    // victim invalidate
+    // victim invalidate and fill install
     input logic                victim_inval_valid_i,
     input logic [SetWidth-1:0] victim_inval_set_i,
     input logic [WayWidth-1:0] victim_inval_way_i,
+    input logic                fill_inst_valid_i,
+    input logic [SetWidth-1:0] fill_inst_set_i,
+    input logic [WayWidth-1:0] fill_inst_way_i,
 
     // transaction control
     input  logic tx_active_i,
@@ -153,15 +157,16 @@ module adl_pipe
   logic [     Entries-1:0][    RowBytes-1:0] entry_mask;
   logic [     Entries-1:0][     RowBits-1:0] entry_data;
   logic [     Entries-1:0]                   entry_tx;
-  logic                                      occupied_high;
+  logic                                      pressure;
+  logic                                      ld_data_gnt;
   logic                                      d1_release;
   logic [EntryIdWidth-1:0]                   d1_release_entry;
   logic                                      d1_release_wait;
   logic [     MshrIdW-1:0]                   d1_release_mshr;
   logic                                      d1_release_rest;
-  logic                                      d2_release;
-  logic [EntryIdWidth-1:0]                   d2_release_entry;
-  logic                                      d2_release_done;
+  logic [     Entries-1:0]                   queue_free;
+  logic [     Entries-1:0]                   queue_retry;
+  logic [     Entries-1:0]                   queue_held;
   logic                                      sb_empty;
   logic                                      sb_tx_busy;
   logic                                      drain_busy;
@@ -193,7 +198,7 @@ module adl_pipe
       .ld_data_req_o       (ld_data_req_o),
       .ld_data_way_o       (ld_data_way_o),
       .ld_data_row_o       (ld_data_row_o),
-      .ld_data_gnt_i       (ld_data_gnt_i),
+      .ld_data_gnt_i       (ld_data_gnt),
       .ld_data_rdata_i     (ld_data_rdata_i),
       .ld_data_urgent_o    (ld_data_urgent_o),
       .ld_miss_valid_o     (ld_miss_valid_o),
@@ -261,14 +266,14 @@ module adl_pipe
       .d1_release_wait_i (d1_release_wait),
       .d1_release_mshr_i (d1_release_mshr),
       .d1_release_rest_i (d1_release_rest),
-      .d2_release_i      (d2_release),
-      .d2_release_entry_i(d2_release_entry),
-      .d2_release_done_i (d2_release_done),
+      .queue_free_i      (queue_free),
+      .queue_retry_i     (queue_retry),
+      .queue_held_i      (queue_held),
       .mshr_done_valid_i (mshr_done_valid_i),
       .mshr_done_id_i    (mshr_done_id_i),
       .mshr_done_error_i (mshr_done_error_i),
       .mshr_wait_o       (sb_mshr_wait_o),
-      .occupied_high_o   (occupied_high),
+      .pressure_o        (pressure),
       .empty_o           (sb_empty),
       .tx_busy_o         (sb_tx_busy)
   );
@@ -285,40 +290,45 @@ module adl_pipe
       .entry_mask_i        (entry_mask),
       .entry_data_i        (entry_data),
       .entry_tx_i          (entry_tx),
-      .occupied_high_i     (occupied_high),
       .d1_release_o        (d1_release),
       .d1_release_entry_o  (d1_release_entry),
       .d1_release_wait_o   (d1_release_wait),
       .d1_release_mshr_o   (d1_release_mshr),
       .d1_release_rest_o   (d1_release_rest),
-      .d2_release_o        (d2_release),
-      .d2_release_entry_o  (d2_release_entry),
-      .d2_release_done_o   (d2_release_done),
+      .queue_free_o        (queue_free),
+      .queue_retry_o       (queue_retry),
+      .queue_held_o        (queue_held),
+      .pressure_i          (pressure),
       .dr_d1_state_set_o   (dr_d1_state_set_o),
       .dr_d1_state_i       (dr_d1_state_i),
-      .dr_d2_state_set_o   (dr_d2_state_set_o),
-      .dr_d2_state_i       (dr_d2_state_i),
       .dr_tag_req_o        (dr_tag_req_o),
       .dr_tag_set_o        (dr_tag_set_o),
-      .dr_tag_gnt_i        (dr_tag_gnt_i),
+      .snp_tag_req_i       (snp_tag_req_i),
+      .fill_tag_wr_req_i   (fill_tag_wr_req_i),
+      .fill_tag_rd_req_i   (fill_tag_rd_req_i),
       .dr_tag_line_o       (dr_tag_line_o),
       .dr_tag_hit_way_i    (dr_tag_hit_way_i),
       .dr_write_valid_o    (dr_write_valid_o),
       .dr_write_set_o      (dr_write_set_o),
       .dr_write_way_o      (dr_write_way_o),
       .dr_write_tx_o       (dr_write_tx_o),
+      .snp_resv_ways_i     (snp_resv_ways_i),
+      .fill_resv_ways_i    (fill_resv_ways_i),
+      .ld_data_req_i       (ld_data_req_o),
+      .ld_data_way_i       (ld_data_way_o),
+      .ld_data_urgent_i    (ld_data_urgent_o),
+      .ld_data_gnt_o       (ld_data_gnt),
       .dr_data_rd_req_o    (dr_data_rd_req_o),
       .dr_data_rd_way_o    (dr_data_rd_way_o),
       .dr_data_rd_row_o    (dr_data_rd_row_o),
-      .dr_data_urgent_o    (dr_data_urgent_o),
-      .dr_data_pressure_o  (dr_data_pressure_o),
-      .dr_data_rd_gnt_i    (dr_data_rd_gnt_i),
+      .dr_data_rd_urgent_o (dr_data_rd_urgent_o),
       .dr_data_rdata_i     (dr_data_rdata_i),
       .dr_data_wr_req_o    (dr_data_wr_req_o),
       .dr_data_wr_way_o    (dr_data_wr_way_o),
       .dr_data_wr_row_o    (dr_data_wr_row_o),
       .dr_data_wdata_o     (dr_data_wdata_o),
-      .dr_data_wr_gnt_i    (dr_data_wr_gnt_i),
+      .dr_data_wr_urgent_o (dr_data_wr_urgent_o),
+      .dr_data_pressure_o  (dr_data_pressure_o),
       .dr_miss_valid_o     (dr_miss_valid_o),
       .dr_miss_o           (dr_miss_o),
       .dr_miss_ready_i     (dr_miss_ready_i),
@@ -331,15 +341,18 @@ module adl_pipe
       .dr_d1_valid_o       (dr_d1_valid_o),
       .dr_d1_line_o        (dr_d1_line_o),
       .dr_d1_tx_o          (dr_d1_tx_o),
-      .dr_d2_valid_o       (dr_d2_valid_o),
-      .dr_d2_line_o        (dr_d2_line_o),
-      .dr_d2_tx_o          (dr_d2_tx_o),
+      .dr_q_valid_o        (dr_q_valid_o),
+      .dr_q_line_o         (dr_q_line_o),
+      .dr_q_tx_o           (dr_q_tx_o),
       .snp_s2_valid_i      (snp_s2_valid_i),
       .snp_s2_set_i        (snp_s2_set_i),
       .snp_s2_way_i        (snp_s2_way_i),
       .victim_inval_valid_i(victim_inval_valid_i),
       .victim_inval_set_i  (victim_inval_set_i),
       .victim_inval_way_i  (victim_inval_way_i),
+      .fill_inst_valid_i   (fill_inst_valid_i),
+      .fill_inst_set_i     (fill_inst_set_i),
+      .fill_inst_way_i     (fill_inst_way_i),
       .tx_abort_i          (tx_abort_i),
       .busy_o              (drain_busy)
   );

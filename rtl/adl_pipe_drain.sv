@@ -5,7 +5,8 @@ module adl_pipe_drain
     localparam int unsigned Entries = Cfg.StoreBufferEntries,
     localparam int unsigned EntryIdWidth = $clog2(Cfg.StoreBufferEntries),
     localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries),
-    localparam int unsigned RowAddrWidth = DwAddrWidth - 1
+    localparam int unsigned RowAddrWidth = DwAddrWidth - 1,
+    localparam int unsigned QueueSlots = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,7 +21,6 @@ module adl_pipe_drain
     input logic [Entries-1:0][    RowBytes-1:0] entry_mask_i,
     input logic [Entries-1:0][     RowBits-1:0] entry_data_i,
     input logic [Entries-1:0]                   entry_tx_i,
-    input logic                                 occupied_high_i,
 
     // results back to the entries
     output logic                    d1_release_o,
@@ -28,40 +28,46 @@ module adl_pipe_drain
     output logic                    d1_release_wait_o,
     output logic [     MshrIdW-1:0] d1_release_mshr_o,
     output logic                    d1_release_rest_o,
-    output logic                    d2_release_o,
-    output logic [EntryIdWidth-1:0] d2_release_entry_o,
-    output logic                    d2_release_done_o,
+    output logic [     Entries-1:0] queue_free_o,
+    output logic [     Entries-1:0] queue_retry_o,
+    output logic [     Entries-1:0] queue_held_o,
+    input  logic                    pressure_i,
 
-    // line state of the d1 and d2 sets
+    // line state of the d1 set
     output logic            [SetWidth-1:0] dr_d1_state_set_o,
     input  adl_line_state_t [ NumWays-1:0] dr_d1_state_i,
-    output logic            [SetWidth-1:0] dr_d2_state_set_o,
-    input  adl_line_state_t [ NumWays-1:0] dr_d2_state_i,
 
-    // tag copy 1
-    output logic                     dr_tag_req_o,
-    output logic [     SetWidth-1:0] dr_tag_set_o,
-    input  logic                     dr_tag_gnt_i,
-    output logic [LineAddrWidth-1:0] dr_tag_line_o,
-    input  logic [      NumWays-1:0] dr_tag_hit_way_i,
-    output logic                     dr_write_valid_o,
-    output logic [     SetWidth-1:0] dr_write_set_o,
-    output logic [     WayWidth-1:0] dr_write_way_o,
-    output logic                     dr_write_tx_o,
+    // tag copy 1, granted by the same rule as in adl_tag
+    output logic                            dr_tag_req_o,
+    output logic [            SetWidth-1:0] dr_tag_set_o,
+    input  logic                            snp_tag_req_i,
+    input  logic                            fill_tag_wr_req_i,
+    input  logic                            fill_tag_rd_req_i,
+    output logic [       LineAddrWidth-1:0] dr_tag_line_o,
+    input  logic [             NumWays-1:0] dr_tag_hit_way_i,
+    output logic [                     1:0] dr_write_valid_o,
+    output logic [1:0][         SetWidth-1:0] dr_write_set_o,
+    output logic [1:0][         WayWidth-1:0] dr_write_way_o,
+    output logic [                     1:0] dr_write_tx_o,
 
     // data array
-    output logic                          dr_data_rd_req_o,
-    output logic [          WayWidth-1:0] dr_data_rd_way_o,
-    output logic [DataMacroAddrWidth-1:0] dr_data_rd_row_o,
-    output logic                          dr_data_urgent_o,
-    output logic                          dr_data_pressure_o,
-    input  logic                          dr_data_rd_gnt_i,
-    input  logic [           RowBits-1:0] dr_data_rdata_i,
-    output logic                          dr_data_wr_req_o,
-    output logic [          WayWidth-1:0] dr_data_wr_way_o,
-    output logic [DataMacroAddrWidth-1:0] dr_data_wr_row_o,
-    output logic [           RowBits-1:0] dr_data_wdata_o,
-    input  logic                          dr_data_wr_gnt_i,
+    input  logic [             NumWays-1:0]           snp_resv_ways_i,
+    input  logic [             NumWays-1:0]           fill_resv_ways_i,
+    input  logic                                      ld_data_req_i,
+    input  logic [            WayWidth-1:0]           ld_data_way_i,
+    input  logic                                      ld_data_urgent_i,
+    output logic                                      ld_data_gnt_o,
+    output logic [                     1:0]           dr_data_rd_req_o,
+    output logic [1:0][          WayWidth-1:0]        dr_data_rd_way_o,
+    output logic [1:0][DataMacroAddrWidth-1:0]        dr_data_rd_row_o,
+    output logic [                     1:0]           dr_data_rd_urgent_o,
+    input  logic [1:0][           RowBits-1:0]        dr_data_rdata_i,
+    output logic [                     1:0]           dr_data_wr_req_o,
+    output logic [1:0][          WayWidth-1:0]        dr_data_wr_way_o,
+    output logic [1:0][DataMacroAddrWidth-1:0]        dr_data_wr_row_o,
+    output logic [1:0][           RowBits-1:0]        dr_data_wdata_o,
+    output logic [                     1:0]           dr_data_wr_urgent_o,
+    output logic                                      dr_data_pressure_o,
 
     // miss unit
     output logic                          dr_miss_valid_o,
@@ -77,29 +83,29 @@ module adl_pipe_drain
     input  logic                     dr_clean_ready_i,
 
     // snoop unit
-    output logic                     dr_d1_valid_o,
-    output logic [LineAddrWidth-1:0] dr_d1_line_o,
-    output logic                     dr_d1_tx_o,
-    output logic                     dr_d2_valid_o,
-    output logic [LineAddrWidth-1:0] dr_d2_line_o,
-    output logic                     dr_d2_tx_o,
-    input  logic                     snp_s2_valid_i,
-    input  logic [     SetWidth-1:0] snp_s2_set_i,
-    input  logic [     WayWidth-1:0] snp_s2_way_i,
+    output logic                                 dr_d1_valid_o,
+    output logic [          LineAddrWidth-1:0]   dr_d1_line_o,
+    output logic                                 dr_d1_tx_o,
+    output logic [QueueSlots-1:0]                dr_q_valid_o,
+    output logic [QueueSlots-1:0][LineAddrWidth-1:0] dr_q_line_o,
+    output logic [QueueSlots-1:0]                dr_q_tx_o,
+    input  logic                                 snp_s2_valid_i,
+    input  logic [               SetWidth-1:0]   snp_s2_set_i,
+    input  logic [               WayWidth-1:0]   snp_s2_way_i,
 
-    // victim invalidate
+    // victim invalidate and fill install
     input logic                victim_inval_valid_i,
     input logic [SetWidth-1:0] victim_inval_set_i,
     input logic [WayWidth-1:0] victim_inval_way_i,
+    input logic                fill_inst_valid_i,
+    input logic [SetWidth-1:0] fill_inst_set_i,
+    input logic [WayWidth-1:0] fill_inst_way_i,
 
     input  logic tx_abort_i,
     output logic busy_o
 );
 
-  localparam int unsigned LostWidth = 2;
-  localparam logic [LostWidth-1:0] LostLimit = LostWidth'(2);
-
-  typedef logic [RowBytes-1:0][7:0] row_bytes_t;
+  localparam int unsigned RoomWidth = $clog2(QueueSlots + 1);
 
   function automatic logic [WayWidth-1:0] way_index(input logic [NumWays-1:0] onehot);
     way_index = '0;
@@ -113,33 +119,35 @@ module adl_pipe_drain
   logic d0_valid_q;
   logic [EntryIdWidth-1:0] d0_entry_q;
   logic d1_valid_q;
-  logic d1_first_q;
   logic [EntryIdWidth-1:0] d1_entry_q;
-  logic [NumWays-1:0] d1_way_q;
   logic [SetWidth-1:0] d1_set_q;
-  logic [LostWidth-1:0] d1_lost_q;
-  logic d2_valid_q;
-  logic d2_first_q;
-  logic [EntryIdWidth-1:0] d2_entry_q;
-  logic [WayWidth-1:0] d2_way_q;
-  logic [SetWidth-1:0] d2_set_q;
-  logic [LostWidth-1:0] d2_lost_q;
-  logic [RowBits-1:0] d2_row_q;
 
-  logic d1_free;
-  logic d2_free;
+  logic [RoomWidth-1:0] room;
+  logic [RoomWidth-1:0] room_next;
+  logic [QueueSlots-1:0] slot_valid;
+  logic [QueueSlots-1:0][LineAddrWidth-1:0] slot_line;
+  logic queue_busy;
 
   // d0: tag copy 1 read
+  // D0 picks only while the queue can take the entries in D0 and D1 and the
+  // new one, so a D1 hit never waits for a slot. The slots that this cycle's
+  // writes free count as well, which keeps the room at least the number of
+  // entries in D0 and D1 and lets a partial store stream pick every cycle. It
+  // puts the load's hit way in front of the pick.
+  logic dr_tag_gnt;
   logic d0_advance;
+  logic [RoomWidth-1:0] room_needed;
 
-  // copy 1 is read only when d1 frees, so the compare in the next cycle is this entry's
-  assign dr_tag_req_o = d0_valid_q & ~tx_abort_i & d1_free;
+  assign room_needed = RoomWidth'(d0_valid_q) + RoomWidth'(d1_valid_q) + RoomWidth'(1);
+  assign dr_tag_req_o = d0_valid_q & ~tx_abort_i;
   assign dr_tag_set_o = entry_row_i[d0_entry_q][RowSelWidth+:SetWidth];
-  assign d0_advance   = dr_tag_req_o & dr_tag_gnt_i & d1_free;
-  assign pick_ready_o = ~tx_abort_i & (~d0_valid_q | d0_advance);
+  assign dr_tag_gnt = ~snp_tag_req_i & ~fill_tag_wr_req_i & ~fill_tag_rd_req_i;
+  assign d0_advance = dr_tag_req_o & dr_tag_gnt;
+  assign pick_ready_o = ~tx_abort_i & (~d0_valid_q | d0_advance) & (room_next >= room_needed);
 
-  // d1: compare, then row read or miss
+  // d1: compare, then queue or miss
   logic [RowAddrWidth-1:0] d1_row;
+  logic [LineAddrWidth-1:0] d1_line;
   logic [SetWidth-1:0] d1_set;
   logic [NumWays-1:0] d1_way_hot;
   logic [WayWidth-1:0] d1_way;
@@ -147,26 +155,27 @@ module adl_pipe_drain
   logic [NumWays-1:0] d1_set_shared;
   logic [NumWays-1:0] d1_set_dirty;
   logic [NumWays-1:0] d1_kill_hot;
+  logic d1_line_queued;
   logic d1_tx;
   logic d1_owned;
   logic d1_dirty;
   logic d1_kill;
   logic d1_busy;
+  logic d1_clean_ask;
   logic d1_clean;
-  logic d1_full;
+  logic d1_clean_wait;
   logic d1_go;
   logic d1_needs_miss;
   logic d1_cancel;
-  logic d1_to_d2;
 
   assign d1_row = entry_row_i[d1_entry_q];
+  assign d1_line = d1_row[RowAddrWidth-1:RowSelWidth];
   assign d1_set = d1_row[RowSelWidth+:SetWidth];
-  assign d1_way_hot = d1_first_q ? dr_tag_hit_way_i : d1_way_q;
+  assign d1_way_hot = dr_tag_hit_way_i;
   assign d1_way = way_index(d1_way_hot);
 
-  // the state reads take the sets from flops, which hold the entry's row while it drains
+  // the state read takes the set from a flop, which holds the entry's row while it is in d1
   assign dr_d1_state_set_o = d1_set_q;
-  assign dr_d2_state_set_o = d2_set_q;
 
   // the state and kill vectors of the set come from flops, so the late hit way only
   // passes an and-or
@@ -180,6 +189,12 @@ module adl_pipe_drain
           (victim_inval_valid_i && victim_inval_set_i == d1_set &&
            victim_inval_way_i == WayWidth'(w));
     end
+    d1_line_queued = 1'b0;
+    for (int s = 0; s < QueueSlots; s++) begin
+      if (slot_valid[s] && slot_line[s] == d1_line) begin
+        d1_line_queued = 1'b1;
+      end
+    end
   end
 
   assign d1_tx = entry_tx_i[d1_entry_q];
@@ -187,32 +202,28 @@ module adl_pipe_drain
   assign d1_dirty = |(d1_way_hot & d1_set_dirty);
   assign d1_kill = tx_abort_i || (|(d1_way_hot & d1_kill_hot));
   assign d1_busy = dr_clean_busy_i;
-  assign d1_full = &entry_mask_i[d1_entry_q];
 
   // A transactional store never writes a dirty line whose W is clear. It asks
   // for a clean copy and comes back after the WB_ACK has made the line E, so the
-  // home node keeps the value from before the transaction.
-  assign d1_clean = d1_valid_q && d1_tx && d1_owned && d1_dirty && !d1_kill && !d1_busy;
+  // home node keeps the value from before the transaction. A queued write of the
+  // line would land in the middle of the copy, so the request waits until none is left.
+  assign d1_clean_ask = d1_valid_q && d1_tx && d1_owned && d1_dirty && !d1_kill && !d1_busy;
+  assign d1_clean = d1_clean_ask && !d1_line_queued;
+  assign d1_clean_wait = d1_clean_ask && d1_line_queued;
 
-  // a retried d1 only rereads the state flops of its way, so anything but E or M cancels it
-  assign d1_needs_miss = d1_valid_q && d1_first_q && !d1_owned && !d1_kill && !d1_busy;
-  assign d1_cancel = d1_valid_q && (d1_kill || d1_busy || d1_clean || (!d1_first_q && !d1_owned));
+  assign d1_needs_miss = d1_valid_q && !d1_owned && !d1_kill && !d1_busy;
+  assign d1_cancel = d1_valid_q && (d1_kill || d1_busy || d1_clean_ask);
   assign d1_go = d1_valid_q && d1_owned && !d1_kill && !d1_busy && !(d1_tx && d1_dirty);
 
-  assign dr_data_rd_req_o = d1_go & ~d1_full & d2_free;
-  assign dr_data_rd_way_o = d1_way;
-  assign dr_data_rd_row_o = d1_row[DataMacroAddrWidth-1:0];
-  assign d1_to_d2 = d1_go & d2_free & (d1_full | dr_data_rd_gnt_i);
-
-  assign dr_tag_line_o = d1_row[RowAddrWidth-1:RowSelWidth];
+  assign dr_tag_line_o = d1_line;
   assign dr_miss_valid_o = d1_needs_miss;
-  assign dr_miss_o.line = d1_row[RowAddrWidth-1:RowSelWidth];
+  assign dr_miss_o.line = d1_line;
   assign dr_miss_o.upgrade = |(d1_way_hot & d1_set_shared);
   assign dr_miss_o.way = d1_way;
   assign dr_miss_o.tx = d1_tx;
 
   assign dr_clean_valid_o = d1_clean;
-  assign dr_clean_line_o = d1_row[RowAddrWidth-1:RowSelWidth];
+  assign dr_clean_line_o = d1_line;
   assign dr_clean_way_o = d1_way;
 
   // An entry turned away for a clean copy or by a full miss unit rests before its
@@ -223,71 +234,72 @@ module adl_pipe_drain
   assign d1_release_wait_o = d1_needs_miss & dr_miss_ready_i;
   assign d1_release_mshr_o = dr_miss_id_i;
   assign d1_release_rest_o = d1_valid_q && !d1_kill &&
-                             (d1_busy || d1_clean || (d1_needs_miss && !dr_miss_ready_i));
-  assign d1_free = ~d1_valid_q | d1_to_d2 | d1_release_o;
+                             (d1_busy || d1_clean_ask || (d1_needs_miss && !dr_miss_ready_i));
 
   assign dr_d1_valid_o = d1_valid_q;
-  assign dr_d1_line_o = d1_row[RowAddrWidth-1:RowSelWidth];
+  assign dr_d1_line_o = d1_line;
   assign dr_d1_tx_o = d1_valid_q & d1_tx;
 
-  // d2: recheck, merge and write
-  logic [RowAddrWidth-1:0] d2_row;
-  logic [SetWidth-1:0] d2_set;
-  adl_mesi_e d2_mesi;
-  logic d2_w;
-  logic d2_tx;
-  logic d2_kill;
-  logic d2_written;
-  row_bytes_t d2_entry_bytes;
-  row_bytes_t d2_read_bytes;
-  row_bytes_t d2_merged;
+  // queue
+  adl_pipe_dqueue #(
+      .Cfg(Cfg)
+  ) u_queue (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .enq_valid_i         (d1_go),
+      .enq_entry_i         (d1_entry_q),
+      .enq_row_i           (d1_row),
+      .enq_way_i           (d1_way),
+      .enq_tx_i            (d1_tx),
+      .enq_mask_i          (entry_mask_i[d1_entry_q]),
+      .enq_data_i          (entry_data_i[d1_entry_q]),
+      .room_o              (room),
+      .room_next_o         (room_next),
+      .snp_resv_ways_i     (snp_resv_ways_i),
+      .fill_resv_ways_i    (fill_resv_ways_i),
+      .ld_req_i            (ld_data_req_i),
+      .ld_way_i            (ld_data_way_i),
+      .ld_urgent_i         (ld_data_urgent_i),
+      .pressure_i          (pressure_i),
+      .ld_gnt_o            (ld_data_gnt_o),
+      .rd_req_o            (dr_data_rd_req_o),
+      .rd_way_o            (dr_data_rd_way_o),
+      .rd_row_o            (dr_data_rd_row_o),
+      .rd_urgent_o         (dr_data_rd_urgent_o),
+      .rd_rdata_i          (dr_data_rdata_i),
+      .wr_req_o            (dr_data_wr_req_o),
+      .wr_way_o            (dr_data_wr_way_o),
+      .wr_row_o            (dr_data_wr_row_o),
+      .wr_data_o           (dr_data_wdata_o),
+      .wr_urgent_o         (dr_data_wr_urgent_o),
+      .write_valid_o       (dr_write_valid_o),
+      .write_set_o         (dr_write_set_o),
+      .write_way_o         (dr_write_way_o),
+      .write_tx_o          (dr_write_tx_o),
+      .free_o              (queue_free_o),
+      .retry_o             (queue_retry_o),
+      .queued_o            (queue_held_o),
+      .snp_s2_valid_i      (snp_s2_valid_i),
+      .snp_s2_set_i        (snp_s2_set_i),
+      .snp_s2_way_i        (snp_s2_way_i),
+      .victim_inval_valid_i(victim_inval_valid_i),
+      .victim_inval_set_i  (victim_inval_set_i),
+      .victim_inval_way_i  (victim_inval_way_i),
+      .fill_inst_valid_i   (fill_inst_valid_i),
+      .fill_inst_set_i     (fill_inst_set_i),
+      .fill_inst_way_i     (fill_inst_way_i),
+      .tx_abort_i          (tx_abort_i),
+      .slot_valid_o        (slot_valid),
+      .slot_line_o         (slot_line),
+      .slot_tx_o           (dr_q_tx_o),
+      .busy_o              (queue_busy)
+  );
 
-  assign d2_row = entry_row_i[d2_entry_q];
-  assign d2_set = d2_row[RowSelWidth+:SetWidth];
-  assign d2_mesi = dr_d2_state_i[d2_way_q].mesi;
-  assign d2_w = dr_d2_state_i[d2_way_q].w;
-  assign d2_tx = entry_tx_i[d2_entry_q];
-  assign d2_kill = tx_abort_i || !(d2_mesi inside {MesiE, MesiM}) ||
-      (d2_tx && d2_mesi == MesiM && !d2_w) ||
-      (snp_s2_valid_i && snp_s2_set_i == d2_set && snp_s2_way_i == d2_way_q) ||
-      (victim_inval_valid_i && victim_inval_set_i == d2_set && victim_inval_way_i == d2_way_q);
+  assign dr_q_valid_o = slot_valid;
+  assign dr_q_line_o = slot_line;
+  assign dr_data_pressure_o = pressure_i;
 
-  assign d2_entry_bytes = entry_data_i[d2_entry_q];
-  assign d2_read_bytes = dr_data_rdata_i;
-
-  // the read row is valid only in the first d2 cycle, so the merge is kept for retries
-  always_comb begin
-    for (int b = 0; b < RowBytes; b++) begin
-      d2_merged[b] = entry_mask_i[d2_entry_q][b] ? d2_entry_bytes[b] : d2_read_bytes[b];
-    end
-  end
-
-  assign dr_data_wr_req_o = d2_valid_q & ~d2_kill;
-  assign dr_data_wr_way_o = d2_way_q;
-  assign dr_data_wr_row_o = d2_row[DataMacroAddrWidth-1:0];
-  assign dr_data_wdata_o = d2_first_q ? d2_merged : d2_row_q;
-  assign d2_written = dr_data_wr_req_o & dr_data_wr_gnt_i;
-
-  assign dr_write_valid_o = d2_written;
-  assign dr_write_set_o = d2_set;
-  assign dr_write_way_o = d2_way_q;
-  assign dr_write_tx_o = d2_tx;
-
-  assign d2_release_o = d2_valid_q & (d2_written | d2_kill);
-  assign d2_release_entry_o = d2_entry_q;
-  assign d2_release_done_o = d2_written;
-  assign d2_free = ~d2_valid_q | d2_written | d2_kill;
-
-  assign dr_d2_valid_o = d2_written;
-  assign dr_d2_line_o = d2_row[RowAddrWidth-1:RowSelWidth];
-  assign dr_d2_tx_o = d2_written & d2_tx;
-
-  // urgency from flops only, because adl_data uses it in the same cycle as the requests
-  assign dr_data_urgent_o = (d1_valid_q && d1_lost_q == LostLimit) ||
-      (d2_valid_q && d2_lost_q == LostLimit);
-  assign dr_data_pressure_o = occupied_high_i && (d1_valid_q || d2_valid_q);
-
-  assign busy_o = d0_valid_q | d1_valid_q | d2_valid_q;
+  assign busy_o = d0_valid_q | d1_valid_q | queue_busy;
 
   // stage registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -295,17 +307,8 @@ module adl_pipe_drain
       d0_valid_q <= 1'b0;
       d0_entry_q <= '0;
       d1_valid_q <= 1'b0;
-      d1_first_q <= 1'b0;
       d1_entry_q <= '0;
-      d1_way_q   <= '0;
       d1_set_q   <= '0;
-      d1_lost_q  <= '0;
-      d2_valid_q <= 1'b0;
-      d2_first_q <= 1'b0;
-      d2_entry_q <= '0;
-      d2_way_q   <= '0;
-      d2_set_q   <= '0;
-      d2_lost_q  <= '0;
     end else begin
       if (pick_valid_i && pick_ready_o) begin
         d0_valid_q <= 1'b1;
@@ -314,43 +317,11 @@ module adl_pipe_drain
         d0_valid_q <= 1'b0;
       end
 
+      d1_valid_q <= d0_advance;
       if (d0_advance) begin
-        d1_valid_q <= 1'b1;
-        d1_first_q <= 1'b1;
         d1_entry_q <= d0_entry_q;
         d1_set_q   <= dr_tag_set_o;
-        d1_lost_q  <= '0;
-      end else if (d1_free) begin
-        d1_valid_q <= 1'b0;
-      end else begin
-        d1_first_q <= 1'b0;
-        d1_way_q   <= d1_way_hot;
-        if (dr_data_rd_req_o && !dr_data_rd_gnt_i && d1_lost_q != LostLimit) begin
-          d1_lost_q <= d1_lost_q + LostWidth'(1);
-        end
       end
-
-      if (d1_to_d2) begin
-        d2_valid_q <= 1'b1;
-        d2_first_q <= 1'b1;
-        d2_entry_q <= d1_entry_q;
-        d2_way_q   <= d1_way;
-        d2_set_q   <= d1_set_q;
-        d2_lost_q  <= '0;
-      end else if (d2_free) begin
-        d2_valid_q <= 1'b0;
-      end else begin
-        d2_first_q <= 1'b0;
-        if (d2_lost_q != LostLimit) begin
-          d2_lost_q <= d2_lost_q + LostWidth'(1);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (d2_valid_q) begin
-      d2_row_q <= dr_data_wdata_o;
     end
   end
 
@@ -364,80 +335,51 @@ module adl_pipe_drain
                    d0_valid_q && d1_valid_q |-> d0_entry_q != d1_entry_q)
   else $error("one entry in d0 and d1");
 
-  a_d0_d2_distinct :
+  a_d1_not_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   d0_valid_q && d2_valid_q |-> d0_entry_q != d2_entry_q)
-  else $error("one entry in d0 and d2");
-
-  a_d1_d2_distinct :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   d1_valid_q && d2_valid_q |-> d1_entry_q != d2_entry_q)
-  else $error("one entry in d1 and d2");
+                   !(d1_valid_q && queue_held_o[d1_entry_q]) &&
+                   !(d0_valid_q && queue_held_o[d0_entry_q]))
+  else $error("one entry in d0 or d1 and in the queue");
 
   a_d1_tag_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) d1_valid_q && d1_first_q |-> $past(
-      dr_tag_req_o && dr_tag_gnt_i
+  assert property (@(posedge clk_i) disable iff (!rst_ni) d1_valid_q |-> $past(
+      dr_tag_req_o && dr_tag_gnt
   ) && $past(
       dr_tag_set_o
   ) == line_set(
       dr_tag_line_o
   ))
-  else $error("drain in its first d1 cycle without a tag read of its set");
-
-  a_tag_read_advances :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_tag_req_o && dr_tag_gnt_i |-> d0_advance)
-  else $error("granted tag read without the entry entering d1");
+  else $error("drain in d1 without a tag read of its set");
 
   a_d1_set_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) d1_valid_q |-> d1_set_q == d1_set)
   else $error("d1 set flop does not match the entry's row");
 
-  a_d2_set_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) d2_valid_q |-> d2_set_q == d2_set)
-  else $error("d2 set flop does not match the entry's row");
-
-  a_d1_retry_has_way :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) d1_valid_q && !d1_first_q |-> $onehot(
-      d1_way_q
-  ))
-  else $error("retried d1 without a way");
-
   a_hit_way_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) d1_valid_q && d1_first_q |-> $onehot0(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) d1_valid_q |-> $onehot0(
       dr_tag_hit_way_i
   ))
   else $error("tag copy 1 returned several hit ways");
 
-  a_d2_needs_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) d1_to_d2 && !d1_full |-> dr_data_rd_gnt_i)
-  else $error("d1 moved to d2 without its row read");
+  a_d1_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) d1_go |-> room != '0)
+  else $error("d1 hit found the queue full");
 
-  a_write_owned :
+  a_room_covers_stages :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dr_write_valid_o |->
-                   dr_d2_state_i[dr_write_way_o].mesi inside {MesiE, MesiM})
-  else $error("drain wrote a line that is not E or M");
+                   room >= RoomWidth'(d0_valid_q) + RoomWidth'(d1_valid_q))
+  else $error("queue room below the entries in d0 and d1");
 
-  a_write_granted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_write_valid_o |-> dr_data_wr_gnt_i)
-  else $error("drain write reported without a grant");
-
-  a_no_write_on_abort :
+  a_no_request_on_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   tx_abort_i |-> !dr_data_wr_req_o && !dr_data_rd_req_o && !dr_tag_req_o &&
-                   !dr_miss_valid_o && !dr_clean_valid_o)
+                   tx_abort_i |-> dr_data_wr_req_o == '0 && dr_data_rd_req_o == '0 &&
+                   !dr_tag_req_o && !dr_miss_valid_o && !dr_clean_valid_o && !d1_go)
   else $error("drain request in the abort cycle");
 
   a_abort_empties_stages :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   tx_abort_i |=> !d0_valid_q && !d1_valid_q && !d2_valid_q)
-  else $error("drain left in d0 to d2 after the abort");
-
-  a_urgent_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {dr_data_urgent_o, dr_data_pressure_o}
-  ))
-  else $error("urgent unknown");
+                   tx_abort_i |=> !d0_valid_q && !d1_valid_q && !queue_busy)
+  else $error("drain left in d0, d1 or the queue after the abort");
 
   // clean copies
   a_clean_dirty_tx :
@@ -449,43 +391,34 @@ module adl_pipe_drain
 
   a_clean_cancels :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dr_clean_valid_o |-> d1_release_o && !d1_to_d2 && !dr_miss_valid_o)
+                   dr_clean_valid_o |-> d1_release_o && !d1_go && !dr_miss_valid_o)
   else $error("drain went on after asking for a clean copy");
+
+  a_clean_queue_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_clean_valid_o |-> !d1_line_queued)
+  else $error("clean copy asked for a line with a queued drain");
 
   a_busy_cancels :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    d1_valid_q && dr_clean_busy_i |->
-                   d1_release_o && !d1_to_d2 && !dr_miss_valid_o && !dr_clean_valid_o)
+                   d1_release_o && !d1_go && !dr_miss_valid_o && !dr_clean_valid_o)
   else $error("drain went on while its line has a write-back entry");
 
-  a_tx_write_clean :
+  a_enq_tx_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dr_write_valid_o && dr_write_tx_o |->
-                   dr_d2_state_i[dr_write_way_o].mesi == MesiE ||
-                   dr_d2_state_i[dr_write_way_o].w)
-  else $error("transactional drain wrote a dirty line with W clear");
+                   d1_go && d1_tx |-> dr_d1_state_i[d1_way].mesi == MesiE || dr_d1_state_i[d1_way].w)
+  else $error("transactional drain queued on a dirty line with W clear");
 
-  a_plain_write_no_w :
+  a_enq_plain_no_w :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dr_write_valid_o && !dr_write_tx_o |->
-                   !dr_d2_state_i[dr_write_way_o].w)
-  else $error("plain drain wrote a line of the write set");
+                   d1_go && !d1_tx |-> !dr_d1_state_i[d1_way].w)
+  else $error("plain drain queued on a line of the write set");
 
   a_clean_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {dr_clean_valid_o, dr_d1_tx_o, dr_d2_tx_o}
+      {dr_clean_valid_o, dr_d1_tx_o, dr_q_tx_o, dr_write_valid_o}
   ))
   else $error("clean request or drain mark unknown");
-
-  // urgent drains
-  c_drain_urgent_lost :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    (d1_valid_q && d1_lost_q == LostLimit && dr_data_rd_req_o) ||
-    (d2_valid_q && d2_lost_q == LostLimit && dr_data_wr_req_o));
-
-  c_drain_urgent_occupancy :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    dr_data_pressure_o && !dr_data_urgent_o && (dr_data_rd_req_o || dr_data_wr_req_o));
 
   // abort with a drain in each stage
   c_abort_drain_d0 :
@@ -494,8 +427,8 @@ module adl_pipe_drain
   c_abort_drain_d1 :
   cover property (@(posedge clk_i) disable iff (!rst_ni) tx_abort_i && d1_valid_q);
 
-  c_abort_drain_d2 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) tx_abort_i && d2_valid_q);
+  c_abort_drain_queued :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tx_abort_i && queue_busy);
 
   // transactional drains and clean copies
   c_drain_clean_taken :
@@ -504,19 +437,22 @@ module adl_pipe_drain
   c_drain_clean_refused :
   cover property (@(posedge clk_i) disable iff (!rst_ni) dr_clean_valid_o && !dr_clean_ready_i);
 
+  c_drain_clean_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) d1_clean_wait);
+
   c_drain_busy_tx :
   cover property (@(posedge clk_i) disable iff (!rst_ni) d1_valid_q && dr_clean_busy_i && d1_tx);
 
   c_drain_busy_plain :
   cover property (@(posedge clk_i) disable iff (!rst_ni) d1_valid_q && dr_clean_busy_i && !d1_tx);
 
-  c_drain_tx_write_exclusive :
+  c_drain_tx_queued_exclusive :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    dr_write_valid_o && dr_write_tx_o && dr_d2_state_i[d2_way_q].mesi == MesiE);
+    d1_go && d1_tx && dr_d1_state_i[d1_way].mesi == MesiE);
 
-  c_drain_tx_write_modified :
+  c_drain_tx_queued_modified :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    dr_write_valid_o && dr_write_tx_o && dr_d2_state_i[d2_way_q].mesi == MesiM);
+    d1_go && d1_tx && dr_d1_state_i[d1_way].mesi == MesiM);
 
   c_drain_tx_miss :
   cover property (@(posedge clk_i) disable iff (!rst_ni) dr_miss_valid_o && dr_miss_o.tx);
@@ -526,8 +462,8 @@ module adl_pipe_drain
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     d1_valid_q && snp_s2_valid_i && snp_s2_set_i == d1_set && d1_way_hot[snp_s2_way_i]);
 
-  c_snoop_s2_drain_d2 :
+  c_pick_held_by_room :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    d2_valid_q && snp_s2_valid_i && snp_s2_set_i == d2_set && snp_s2_way_i == d2_way_q);
+    pick_valid_i && !tx_abort_i && (!d0_valid_q || d0_advance) && room_next < room_needed);
 
 endmodule

@@ -52,9 +52,9 @@ module adl_pipe_sbuf
     input logic                    d1_release_wait_i,
     input logic [     MshrIdW-1:0] d1_release_mshr_i,
     input logic                    d1_release_rest_i,
-    input logic                    d2_release_i,
-    input logic [EntryIdWidth-1:0] d2_release_entry_i,
-    input logic                    d2_release_done_i,
+    input logic [     Entries-1:0] queue_free_i,
+    input logic [     Entries-1:0] queue_retry_i,
+    input logic [     Entries-1:0] queue_held_i,
 
     // miss completion
     input  logic                       mshr_done_valid_i,
@@ -63,7 +63,7 @@ module adl_pipe_sbuf
     output logic [Cfg.MshrEntries-1:0] mshr_wait_o,
 
     // status
-    output logic occupied_high_o,
+    output logic pressure_o,
     output logic empty_o,
     output logic tx_busy_o
 );
@@ -73,7 +73,7 @@ module adl_pipe_sbuf
   localparam logic [AgeWidth-1:0] AgeLimit = '1;
   localparam logic [AgeWidth-1:0] RestCycles = '1;
   localparam int unsigned CloseOccupancy = 4;
-  localparam int unsigned UrgentOccupancy = 6;
+  localparam int unsigned PressureCount = 6;
 
   typedef enum logic [2:0] {
     EntryFree   = 3'd0,
@@ -97,11 +97,13 @@ module adl_pipe_sbuf
   logic [Entries-1:0][Entries-1:0] wait_for_q;
   logic [Entries-1:0][Entries-1:0] older_q;
   logic st_ready_q;
+  logic pressure_q;
   logic [Entries-1:0] search_match_q;
   logic search_half_q;
 
   logic [Entries-1:0] valid;
   logic [CountWidth-1:0] occupied;
+  logic [CountWidth-1:0] lookup_count;
   logic close_all;
 
   // store decode
@@ -123,6 +125,15 @@ module adl_pipe_sbuf
   logic [Entries-1:0] merge_sel;
   logic [Entries-1:0] alloc_sel;
   logic [Entries-1:0] write_sel;
+
+  // entries still waiting for their lookup, neither queued nor bound to an mshr
+  always_comb begin
+    lookup_count = '0;
+    for (int i = 0; i < Entries; i++) begin
+      lookup_count = lookup_count + CountWidth'(valid[i] && state_q[i] != EntryWait &&
+                                                !queue_held_i[i]);
+    end
+  end
 
   always_comb begin
     occupied = '0;
@@ -183,7 +194,6 @@ module adl_pipe_sbuf
 
   // entry state
   logic [Entries-1:0] d1_release_sel;
-  logic [Entries-1:0] d2_release_sel;
   logic [Entries-1:0] done_sel;
   logic [Entries-1:0] free_now;
   logic done_on_release;
@@ -193,7 +203,6 @@ module adl_pipe_sbuf
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       d1_release_sel[i] = d1_release_i && d1_release_entry_i == EntryIdWidth'(i);
-      d2_release_sel[i] = d2_release_i && d2_release_entry_i == EntryIdWidth'(i);
       done_sel[i] = mshr_done_valid_i && mshr_q[i] == mshr_done_id_i;
       state_d[i] = state_q[i];
       case (state_q[i])
@@ -214,8 +223,10 @@ module adl_pipe_sbuf
           end
         end
         EntryDrain: begin
-          if (d2_release_sel[i]) begin
-            state_d[i] = d2_release_done_i ? EntryFree : EntryClosed;
+          if (queue_free_i[i]) begin
+            state_d[i] = EntryFree;
+          end else if (queue_retry_i[i]) begin
+            state_d[i] = EntryClosed;
           end else if (d1_release_sel[i]) begin
             // a miss handed over in the cycle its MSHR completes is already done
             if (!d1_release_wait_i) begin
@@ -254,6 +265,7 @@ module adl_pipe_sbuf
       wait_for_q <= '0;
       older_q <= '0;
       st_ready_q <= 1'b0;
+      pressure_q <= 1'b0;
     end else begin
       state_q <= state_d;
       for (int i = 0; i < Entries; i++) begin
@@ -298,6 +310,7 @@ module adl_pipe_sbuf
           end
         end
       end
+      pressure_q <= lookup_count >= CountWidth'(PressureCount);
       st_ready_q <= 1'b0;
       for (int i = 0; i < Entries; i++) begin
         if (state_d[i] == EntryFree) begin
@@ -390,7 +403,7 @@ module adl_pipe_sbuf
   assign entry_row_o = row_q;
   assign entry_mask_o = mask_q;
   assign entry_tx_o = tx_q;
-  assign occupied_high_o = occupied >= CountWidth'(UrgentOccupancy);
+  assign pressure_o = pressure_q;
   assign empty_o = ~(|valid);
   assign tx_busy_o = |(valid & tx_q);
 
@@ -404,12 +417,14 @@ module adl_pipe_sbuf
   logic open_row_clash;
   logic pick_order_broken;
   logic [Entries-1:0] waiting;
+  logic [Entries-1:0] draining;
 
   always_comb begin
     open_row_clash = 1'b0;
     pick_order_broken = 1'b0;
     for (int i = 0; i < Entries; i++) begin
       waiting[i] = state_q[i] == EntryWait;
+      draining[i] = state_q[i] == EntryDrain;
       for (int j = 0; j < Entries; j++) begin
         if (i != j && state_q[i] == EntryOpen && state_q[j] == EntryOpen && row_q[i] == row_q[j])
         begin
@@ -462,15 +477,19 @@ module adl_pipe_sbuf
                    d1_release_i |-> state_q[d1_release_entry_i] == EntryDrain)
   else $error("d1 released an entry that is not draining");
 
-  a_d2_release_draining :
+  a_queue_release_draining :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   d2_release_i |-> state_q[d2_release_entry_i] == EntryDrain)
-  else $error("d2 released an entry that is not draining");
+                   ((queue_free_i | queue_retry_i | queue_held_i) & ~draining) == '0)
+  else $error("queue holds or released an entry that is not draining");
+
+  a_queue_release_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (queue_free_i & queue_retry_i) == '0)
+  else $error("queue freed and retried one entry");
 
   a_releases_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   d1_release_i && d2_release_i |-> d1_release_entry_i != d2_release_entry_i)
-  else $error("d1 and d2 released one entry");
+                   d1_release_i |-> !queue_held_i[d1_release_entry_i])
+  else $error("d1 released a queued entry");
 
   a_bound_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (bound_q & ~valid) == '0)
@@ -512,8 +531,8 @@ module adl_pipe_sbuf
   c_sb_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) &valid);
 
-  c_sb_six_occupied :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) occupied_high_o);
+  c_sb_pressure :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pressure_o);
 
   // transactions
   c_sb_tx_store :
@@ -535,6 +554,6 @@ module adl_pipe_sbuf
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     st_write && !(|merge_sel) &&
     ((d1_release_i && row_q[d1_release_entry_i] == st_row) ||
-     (d2_release_i && row_q[d2_release_entry_i] == st_row)));
+     (|(queue_retry_i & row_hit))));
 
 endmodule

@@ -48,9 +48,9 @@ module adl_snoop
     input  logic                     dr_d1_valid_i,
     input  logic [LineAddrWidth-1:0] dr_d1_line_i,
     input  logic                     dr_d1_tx_i,
-    input  logic                     dr_d2_valid_i,
-    input  logic [LineAddrWidth-1:0] dr_d2_line_i,
-    input  logic                     dr_d2_tx_i,
+    input  logic [3:0]                    dr_q_valid_i,
+    input  logic [3:0][LineAddrWidth-1:0] dr_q_line_i,
+    input  logic [3:0]                    dr_q_tx_i,
     input  logic                     ld_c1_tx_valid_i,
     input  logic [LineAddrWidth-1:0] ld_c1_line_i,
     input  logic                     ld_c2_tx_valid_i,
@@ -207,7 +207,8 @@ module adl_snoop
   adl_mesi_e                      s1_mesi;
   logic                           s1_inval;
   logic                           s1_d1_match;
-  logic                           s1_d2_match;
+  logic                           s1_q_match;
+  logic                           s1_q_tx_match;
   logic                           s1_load_match;
   logic                           s1_sets_clear;
   logic                           s1_w_line;
@@ -238,17 +239,28 @@ module adl_snoop
     end
   end
 
-  // a drain whose row write is granted now leaves the line in M at this edge
+  // A queued drain of the line may write it in this cycle or later, so the
+  // line is taken as M and its data follows.
+  always_comb begin
+    s1_q_match = 1'b0;
+    s1_q_tx_match = 1'b0;
+    for (int unsigned s = 0; s < 4; s++) begin
+      if (dr_q_valid_i[s] && dr_q_line_i[s] == s1_line_q) begin
+        s1_q_match = 1'b1;
+        s1_q_tx_match = s1_q_tx_match | dr_q_tx_i[s];
+      end
+    end
+  end
+
   assign s1_d1_match = dr_d1_valid_i && dr_d1_line_i == s1_line_q;
-  assign s1_d2_match = dr_d2_valid_i && dr_d2_line_i == s1_line_q;
-  assign s1_mesi = s1_d2_match ? MesiM : s1_state.mesi;
+  assign s1_mesi = s1_q_match ? MesiM : s1_state.mesi;
   assign s1_inval = s1_op_q == SnpInval;
 
   // read and write sets, with transactional loads in c1 and c2 as R and
   // transactional drains in d1 and d2 as W
   assign s1_load_match = (ld_c1_tx_valid_i && ld_c1_line_i == s1_line_q) ||
                          (ld_c2_tx_valid_i && ld_c2_line_i == s1_line_q);
-  assign s1_w_line = s1_hit && (s1_state.w || (s1_d2_match && dr_d2_tx_i));
+  assign s1_w_line = s1_hit && (s1_state.w || s1_q_tx_match);
   assign s1_r_raw = (s1_hit && s1_state.r) || s1_load_match;
   assign s1_w_raw = s1_w_line || (s1_hit && s1_d1_match && dr_d1_tx_i);
   assign s1_sig_raw = Cfg.SigEnable && sig_hit_i;
@@ -749,7 +761,7 @@ module adl_snoop
 
   // the pipe writes transactionally only into E lines and lines of the write set
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s1_valid_q && s1_hit && s1_d2_match && dr_d2_tx_i |->
+    s1_valid_q && s1_hit && s1_q_tx_match |->
     !(s1_state.mesi == MesiM && !s1_state.w))
   else $error("transactional drain into an M line outside the write set");
 
@@ -799,8 +811,8 @@ module adl_snoop
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     s1_valid_q && dr_d1_valid_i && dr_d1_line_i == s1_line_q);
 
-  c_snoop_s1_drain_d2 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q && s1_d2_match);
+  c_snoop_s1_drain_queued :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q && s1_q_match);
 
   // transactional outcomes
   c_snoop_inval_r :
@@ -827,9 +839,13 @@ module adl_snoop
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     s1_valid_q && s1_hit && s1_d1_match && dr_d1_tx_i && s1_conflict);
 
-  c_snoop_drain_d2_tx :
+  c_snoop_drain_queued_tx :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s1_valid_q && s1_hit && s1_d2_match && dr_d2_tx_i && s1_conflict);
+    s1_valid_q && s1_hit && s1_q_tx_match && s1_conflict);
+
+  c_snoop_drain_queued_plain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_hit && s1_q_match && !s1_q_tx_match && s1_state.mesi == MesiE);
 
   c_snoop_commit_masked :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -38,10 +38,10 @@ module adl_tag
     output logic                     dr_tag_gnt_o,
     input  logic [LineAddrWidth-1:0] dr_tag_line_i,
     output logic [      NumWays-1:0] dr_tag_hit_way_o,
-    input  logic                     dr_write_valid_i,
-    input  logic [     SetWidth-1:0] dr_write_set_i,
-    input  logic [     WayWidth-1:0] dr_write_way_i,
-    input  logic                     dr_write_tx_i,
+    input  logic [                1:0] dr_write_valid_i,
+    input  logic [1:0][    SetWidth-1:0] dr_write_set_i,
+    input  logic [1:0][    WayWidth-1:0] dr_write_way_i,
+    input  logic [                1:0] dr_write_tx_i,
 
     // snoop pipe
     input  logic                          snp_tag_req_i,
@@ -222,8 +222,8 @@ module adl_tag
   // decoded state writes
   logic [NumSets-1:0] touch_sets;
   logic [NumWays-1:0] touch_ways;
-  logic [NumSets-1:0] drain_sets;
-  logic [NumWays-1:0] drain_ways;
+  logic [1:0][NumSets-1:0] drain_sets;
+  logic [1:0][NumWays-1:0] drain_ways;
   logic [NumSets-1:0] snoop_sets;
   logic [NumWays-1:0] snoop_ways;
   logic [NumSets-1:0] victim_sets;
@@ -235,8 +235,10 @@ module adl_tag
 
   assign touch_sets  = NumSets'(ld_touch_valid_i) << ld_touch_set_i;
   assign touch_ways  = NumWays'(1) << ld_touch_way_i;
-  assign drain_sets  = NumSets'(dr_write_valid_i) << dr_write_set_i;
-  assign drain_ways  = NumWays'(1) << dr_write_way_i;
+  assign drain_sets[0] = NumSets'(dr_write_valid_i[0]) << dr_write_set_i[0];
+  assign drain_ways[0] = NumWays'(1) << dr_write_way_i[0];
+  assign drain_sets[1] = NumSets'(dr_write_valid_i[1]) << dr_write_set_i[1];
+  assign drain_ways[1] = NumWays'(1) << dr_write_way_i[1];
   assign snoop_sets  = NumSets'(snp_update_valid_i) << snp_update_set_i;
   assign snoop_ways  = NumWays'(1) << snp_update_way_i;
   assign victim_sets = NumSets'(victim_inval_valid_i) << victim_inval_set_i;
@@ -269,12 +271,16 @@ module adl_tag
       for (int way = 0; way < NumWays; way++) begin
         logic touch;
         logic drain;
+        logic drain_tx;
         logic snoop;
         logic victim;
         logic fill;
         logic clean;
         touch  = touch_sets[set] & touch_ways[way];
-        drain  = drain_sets[set] & drain_ways[way];
+        drain  = (drain_sets[0][set] & drain_ways[0][way]) |
+                 (drain_sets[1][set] & drain_ways[1][way]);
+        drain_tx = (drain_sets[0][set] & drain_ways[0][way] & dr_write_tx_i[0]) |
+                   (drain_sets[1][set] & drain_ways[1][way] & dr_write_tx_i[1]);
         snoop  = snoop_sets[set] & snoop_ways[way];
         victim = victim_sets[set] & victim_ways[way];
         fill   = fill_sets[set] & fill_ways[way];
@@ -294,7 +300,7 @@ module adl_tag
         if (snoop && snp_update_state_i < mesi_d[set][way]) begin
           mesi_d[set][way] = snp_update_state_i;
         end
-        if (tx_gang_inval_i && (w_q[set][way] || (drain && dr_write_tx_i))) begin
+        if (tx_gang_inval_i && (w_q[set][way] || drain_tx)) begin
           mesi_d[set][way] = MesiI;
         end
 
@@ -307,7 +313,7 @@ module adl_tag
           w_d[set][way] = 1'b0;
         end else begin
           r_d[set][way] = r_q[set][way] | (touch & ld_touch_tx_i);
-          w_d[set][way] = w_q[set][way] | (drain & dr_write_tx_i);
+          w_d[set][way] = w_q[set][way] | drain_tx;
         end
       end
     end
@@ -321,8 +327,11 @@ module adl_tag
       if (touch_sets[set]) begin
         lru_d[set] = lru_touch(lru_d[set], ld_touch_way_i);
       end
-      if (drain_sets[set]) begin
-        lru_d[set] = lru_touch(lru_d[set], dr_write_way_i);
+      if (drain_sets[0][set]) begin
+        lru_d[set] = lru_touch(lru_d[set], dr_write_way_i[0]);
+      end
+      if (drain_sets[1][set]) begin
+        lru_d[set] = lru_touch(lru_d[set], dr_write_way_i[1]);
       end
       if (fill_sets[set]) begin
         lru_d[set] = lru_touch(lru_d[set], fill_tag_wr_way_i);
@@ -494,15 +503,24 @@ module adl_tag
                    ld_touch_valid_i |-> line_state[ld_touch_set_i][ld_touch_way_i].mesi != MesiI)
   else $error("load touch of an invalid line");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dr_write_valid_i |->
-                   line_state[dr_write_set_i][dr_write_way_i].mesi inside {MesiE, MesiM})
-  else $error("drain write to a line that is not E or M");
+  for (genvar port = 0; port < 2; port++) begin : gen_drain_write_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     dr_write_valid_i[port] |->
+                     line_state[dr_write_set_i[port]][dr_write_way_i[port]].mesi inside
+                     {MesiE, MesiM})
+    else $error("drain write to a line that is not E or M");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(clean_ack_valid_i && dr_write_valid_i[port] &&
+                       clean_ack_set_i == dr_write_set_i[port] &&
+                       clean_ack_way_i == dr_write_way_i[port]))
+    else $error("clean ack and drain write meet on one line");
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(clean_ack_valid_i && dr_write_valid_i &&
-                     clean_ack_set_i == dr_write_set_i && clean_ack_way_i == dr_write_way_i))
-  else $error("clean ack and drain write meet on one line");
+                   !(&dr_write_valid_i && dr_write_set_i[0] == dr_write_set_i[1] &&
+                     dr_write_way_i[0] == dr_write_way_i[1]))
+  else $error("two drain writes to one line");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(tx_gang_clear_i && tx_gang_inval_i))
   else $error("gang clear and gang invalidate together");
@@ -577,7 +595,7 @@ module adl_tag
 
   c_tag_drain_w :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    dr_write_valid_i && dr_write_tx_i && !w_q[dr_write_set_i][dr_write_way_i]);
+    dr_write_valid_i[0] && dr_write_tx_i[0] && !w_q[dr_write_set_i[0]][dr_write_way_i[0]]);
 
   c_tag_clean_ack_m :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

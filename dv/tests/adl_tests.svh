@@ -1097,10 +1097,10 @@ task automatic test_miss_merge_line();
   finish_test();
 endtask
 
-// Design review DR9: a store waiting behind a spin loop of loads on its way becomes visible
-// while the loop still runs. The interface gives no visibility bound, so none is claimed. The
-// probe goes out +drain_window cycles after the store is accepted, which is this testbench's own
-// time-out for the case, and the loop must still be running when the snoop is sent.
+// Design review DR9: a store accepted into an empty store buffer behind a spin loop of loads on
+// its way is in its line 39 cycles after its acceptance (Interface, section Stores). The probe
+// goes out that many cycles after the store is accepted (+drain_window), and the loop must still
+// be running when the snoop is sent.
 task automatic test_drain_starvation();
   int unsigned window;
   int unsigned spin;
@@ -1116,7 +1116,7 @@ task automatic test_drain_starvation();
   longint unsigned last_spin_load;
   int first_snoop;
   int snoop;
-  window = 1000;
+  window = 39;
   spin = 2000;
   void'($value$plusargs("drain_window=%d", window));
   u_home.credit_hold_permille = 0;
@@ -1161,7 +1161,7 @@ task automatic test_drain_starvation();
     if (pending_bytes(target, be) != 0) begin
       where = either(spin_line == x, "its line", "another line of its way");
       fail($sformatf({"trial %0d: a store to 0x%h was not in its line when probed %0d cycles after acceptance, with a spin ",
-                      "loop of loads on %s still running (+drain_window is this testbench's time-out, the interface sets no bound)"},
+                      "loop of loads on %s still running (the interface bound is 39 cycles)"},
                      trial, dw_address(target), window, where));
     end
   end
@@ -1951,6 +1951,9 @@ task automatic test_reset_mid_traffic();
         if (chance(450)) u_core.load(dw_at(pool[urange(0, pool.size() - 1)], urange(0, 7)), random_be());
         else u_core.store(dw_at(pool[urange(0, pool.size() - 1)], urange(0, 7)), random_be());
       end
+      // In every third trial the home node also probes pool lines in the last six cycles, so that
+      // snoops are queued and sent across the reset whatever the peers happen to request then.
+      if (trial % 3 == 1 && cycle - start + 6 >= 64'(offset)) u_home.probe(pool[urange(0, pool.size() - 1)]);
       @(posedge clk);
     end
 

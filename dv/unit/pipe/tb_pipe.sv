@@ -80,8 +80,6 @@ module tb_pipe;
   adl_line_state_t [           NumWays-1:0]              ld_state;
   logic            [          SetWidth-1:0]              dr_d1_state_set;
   adl_line_state_t [           NumWays-1:0]              dr_d1_state;
-  logic            [          SetWidth-1:0]              dr_d2_state_set;
-  adl_line_state_t [           NumWays-1:0]              dr_d2_state;
   logic                                                  ld_tag_req;
   logic            [          SetWidth-1:0]              ld_tag_set;
   logic                                                  ld_tag_gnt;
@@ -94,30 +92,36 @@ module tb_pipe;
   logic                                                  dr_tag_req;
   logic            [          SetWidth-1:0]              dr_tag_set;
   logic                                                  dr_tag_gnt;
+  logic                                                  snp_tag_req;
+  logic                                                  fill_tag_wr_req;
+  logic                                                  fill_tag_rd_req;
   line_t                                                 dr_tag_line;
   logic            [           NumWays-1:0]              dr_tag_hit_way;
-  logic                                                  dr_write_valid;
-  logic            [          SetWidth-1:0]              dr_write_set;
-  logic            [          WayWidth-1:0]              dr_write_way;
-  logic                                                  dr_write_tx;
+  logic            [                   1:0]              dr_write_valid;
+  logic            [                   1:0][SetWidth-1:0] dr_write_set;
+  logic            [                   1:0][WayWidth-1:0] dr_write_way;
+  logic            [                   1:0]              dr_write_tx;
   logic                                                  ld_data_req;
   logic            [          WayWidth-1:0]              ld_data_way;
   logic            [DataMacroAddrWidth-1:0]              ld_data_row;
   logic                                                  ld_data_gnt;
   row_t                                                  ld_data_rdata;
   logic                                                  ld_data_urgent;
-  logic                                                  dr_data_rd_req;
-  logic            [          WayWidth-1:0]              dr_data_rd_way;
-  logic            [DataMacroAddrWidth-1:0]              dr_data_rd_row;
-  logic                                                  dr_data_urgent;
+  logic            [           NumWays-1:0]              snp_resv_ways;
+  logic            [           NumWays-1:0]              fill_resv_ways;
+  logic            [                   1:0]              dr_data_rd_req;
+  logic [1:0][          WayWidth-1:0]                    dr_data_rd_way;
+  logic [1:0][DataMacroAddrWidth-1:0]                    dr_data_rd_row;
+  logic            [                   1:0]              dr_data_rd_urgent;
+  logic            [                   1:0]              dr_data_rd_gnt;
+  row_t            [                   1:0]              dr_data_rdata;
+  logic            [                   1:0]              dr_data_wr_req;
+  logic [1:0][          WayWidth-1:0]                    dr_data_wr_way;
+  logic [1:0][DataMacroAddrWidth-1:0]                    dr_data_wr_row;
+  row_t            [                   1:0]              dr_data_wdata;
+  logic            [                   1:0]              dr_data_wr_urgent;
+  logic            [                   1:0]              dr_data_wr_gnt;
   logic                                                  dr_data_pressure;
-  logic                                                  dr_data_rd_gnt;
-  row_t                                                  dr_data_rdata;
-  logic                                                  dr_data_wr_req;
-  logic            [          WayWidth-1:0]              dr_data_wr_way;
-  logic            [DataMacroAddrWidth-1:0]              dr_data_wr_row;
-  row_t                                                  dr_data_wdata;
-  logic                                                  dr_data_wr_gnt;
   logic                                                  ld_miss_valid;
   adl_load_miss_t                                        ld_miss;
   logic                                                  ld_miss_room1;
@@ -141,9 +145,9 @@ module tb_pipe;
   logic                                                  dr_d1_valid;
   line_t                                                 dr_d1_line;
   logic                                                  dr_d1_tx;
-  logic                                                  dr_d2_valid;
-  line_t                                                 dr_d2_line;
-  logic                                                  dr_d2_tx;
+  logic            [                   3:0]              dr_q_valid;
+  line_t           [                   3:0]              dr_q_line;
+  logic            [                   3:0]              dr_q_tx;
   logic                                                  ld_c1_tx_valid;
   line_t                                                 ld_c1_line;
   logic                                                  ld_c2_tx_valid;
@@ -155,6 +159,9 @@ module tb_pipe;
   logic                                                  victim_inval_valid;
   logic            [          SetWidth-1:0]              victim_inval_set;
   logic            [          WayWidth-1:0]              victim_inval_way;
+  logic                                                  fill_inst_valid;
+  logic            [          SetWidth-1:0]              fill_inst_set;
+  logic            [          WayWidth-1:0]              fill_inst_way;
   logic                                                  tx_active;
   logic                                                  tx_aborted;
   logic                                                  tx_abort;
@@ -184,8 +191,6 @@ module tb_pipe;
       .ld_state_i          (ld_state),
       .dr_d1_state_set_o   (dr_d1_state_set),
       .dr_d1_state_i       (dr_d1_state),
-      .dr_d2_state_set_o   (dr_d2_state_set),
-      .dr_d2_state_i       (dr_d2_state),
       .ld_tag_req_o        (ld_tag_req),
       .ld_tag_set_o        (ld_tag_set),
       .ld_tag_gnt_i        (ld_tag_gnt),
@@ -197,7 +202,9 @@ module tb_pipe;
       .ld_touch_tx_o       (ld_touch_tx),
       .dr_tag_req_o        (dr_tag_req),
       .dr_tag_set_o        (dr_tag_set),
-      .dr_tag_gnt_i        (dr_tag_gnt),
+      .snp_tag_req_i       (snp_tag_req),
+      .fill_tag_wr_req_i   (fill_tag_wr_req),
+      .fill_tag_rd_req_i   (fill_tag_rd_req),
       .dr_tag_line_o       (dr_tag_line),
       .dr_tag_hit_way_i    (dr_tag_hit_way),
       .dr_write_valid_o    (dr_write_valid),
@@ -207,21 +214,21 @@ module tb_pipe;
       .ld_data_req_o       (ld_data_req),
       .ld_data_way_o       (ld_data_way),
       .ld_data_row_o       (ld_data_row),
-      .ld_data_gnt_i       (ld_data_gnt),
       .ld_data_rdata_i     (ld_data_rdata),
       .ld_data_urgent_o    (ld_data_urgent),
+      .snp_resv_ways_i     (snp_resv_ways),
+      .fill_resv_ways_i    (fill_resv_ways),
       .dr_data_rd_req_o    (dr_data_rd_req),
       .dr_data_rd_way_o    (dr_data_rd_way),
       .dr_data_rd_row_o    (dr_data_rd_row),
-      .dr_data_urgent_o    (dr_data_urgent),
-      .dr_data_pressure_o  (dr_data_pressure),
-      .dr_data_rd_gnt_i    (dr_data_rd_gnt),
+      .dr_data_rd_urgent_o (dr_data_rd_urgent),
       .dr_data_rdata_i     (dr_data_rdata),
       .dr_data_wr_req_o    (dr_data_wr_req),
       .dr_data_wr_way_o    (dr_data_wr_way),
       .dr_data_wr_row_o    (dr_data_wr_row),
       .dr_data_wdata_o     (dr_data_wdata),
-      .dr_data_wr_gnt_i    (dr_data_wr_gnt),
+      .dr_data_wr_urgent_o (dr_data_wr_urgent),
+      .dr_data_pressure_o  (dr_data_pressure),
       .ld_miss_valid_o     (ld_miss_valid),
       .ld_miss_o           (ld_miss),
       .ld_miss_room1_i     (ld_miss_room1),
@@ -245,9 +252,9 @@ module tb_pipe;
       .dr_d1_valid_o       (dr_d1_valid),
       .dr_d1_line_o        (dr_d1_line),
       .dr_d1_tx_o          (dr_d1_tx),
-      .dr_d2_valid_o       (dr_d2_valid),
-      .dr_d2_line_o        (dr_d2_line),
-      .dr_d2_tx_o          (dr_d2_tx),
+      .dr_q_valid_o        (dr_q_valid),
+      .dr_q_line_o         (dr_q_line),
+      .dr_q_tx_o           (dr_q_tx),
       .ld_c1_tx_valid_o    (ld_c1_tx_valid),
       .ld_c1_line_o        (ld_c1_line),
       .ld_c2_tx_valid_o    (ld_c2_tx_valid),
@@ -259,6 +266,9 @@ module tb_pipe;
       .victim_inval_valid_i(victim_inval_valid),
       .victim_inval_set_i  (victim_inval_set),
       .victim_inval_way_i  (victim_inval_way),
+      .fill_inst_valid_i   (fill_inst_valid),
+      .fill_inst_set_i     (fill_inst_set),
+      .fill_inst_way_i     (fill_inst_way),
       .tx_active_i         (tx_active),
       .tx_aborted_i        (tx_aborted),
       .tx_abort_i          (tx_abort),
@@ -358,7 +368,6 @@ module tb_pipe;
   // set-indexed reads of adl_tag
   assign ld_state    = line_state[ld_state_set];
   assign dr_d1_state = line_state[dr_d1_state_set];
-  assign dr_d2_state = line_state[dr_d2_state_set];
 
   function automatic int find_way(input line_t line);
     for (int w = 0; w < NumWays; w++) begin
@@ -377,12 +386,13 @@ module tb_pipe;
     return data;
   endfunction
 
-  // random grant decisions, drawn at the falling edge
+  // Random decisions, drawn at the falling edge. The data ways are refused by
+  // way reservations, as the snoop data read and the fill engine take them: the
+  // load's way with the load knob, every other way with the drain knob.
   bit tag0_ok;
   bit tag1_ok;
   bit ld_ok;
-  bit dr_rd_ok;
-  bit dr_wr_ok;
+  logic [NumWays-1:0] dr_ways_ok;
   bit miss_ok;
   bit clean_ok;
 
@@ -391,8 +401,7 @@ module tb_pipe;
     tag0_ok <= chance(p_tag0_gnt);
     tag1_ok <= chance(p_tag1_gnt);
     ld_ok <= chance(p_ld_gnt) && !force_ld_deny;
-    dr_rd_ok <= chance(p_dr_rd_gnt) && !force_dr_deny;
-    dr_wr_ok <= chance(p_dr_wr_gnt) && !force_dr_deny;
+    for (int w = 0; w < NumWays; w++) dr_ways_ok[w] <= chance((p_dr_rd_gnt + p_dr_wr_gnt) / 2);
     miss_ok <= chance(p_miss_ready);
   end
 
@@ -415,8 +424,12 @@ module tb_pipe;
   logic [SetWidth-1:0] dr_rd_set_q;
   logic [NumWays-1:0][TagWidth-1:0] dr_rd_tags_q;
 
+  // copy 1 is refused to the drain by a snoop lookup or the fill tag write
   assign ld_tag_gnt = tag0_ok && fill_state != FillInstall;
   assign dr_tag_gnt = tag1_ok && fill_state != FillInstall;
+  assign snp_tag_req = !tag1_ok;
+  assign fill_tag_wr_req = fill_state == FillInstall;
+  assign fill_tag_rd_req = 1'b0;
 
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
@@ -440,23 +453,51 @@ module tb_pipe;
     end
   end
 
-  // data array: an urgent drain, or occupancy against a load that is not urgent, puts
-  // the drain ahead of the load, and the drain write goes ahead of its read
-  logic drain_first;
+  // Data array. The way reservations stand for snoop data reads and the fill
+  // engine. The grants follow the architecture's rule, written here apart from
+  // the design: a drain candidate yields to the load on its way unless it is urgent
+  // or under pressure and the load has not replayed twice.
+  logic [NumWays-1:0] ld_hot;
+  logic [NumWays-1:0] resv_ways;
+  logic [NumWays-1:0] ahead_ways;
+
+  assign ld_hot = ld_data_req ? NumWays'(1) << ld_data_way : '0;
+  assign snp_resv_ways = (~dr_ways_ok & ~ld_hot) | (ld_ok ? '0 : ld_hot) |
+                         (force_dr_deny ? ~ld_hot : '0);
+  assign fill_resv_ways = fill_state == FillInstall ? NumWays'(1) << fill_way : '0;
+  assign resv_ways = snp_resv_ways | fill_resv_ways;
 
   always_comb begin
-    drain_first = dr_data_urgent || (dr_data_pressure && !ld_data_urgent);
-    dr_data_wr_gnt = dr_data_wr_req && dr_wr_ok &&
-        !(ld_data_req && !drain_first && ld_data_way == dr_data_wr_way);
-    dr_data_rd_gnt = dr_data_rd_req && dr_rd_ok &&
-        !(ld_data_req && !drain_first && ld_data_way == dr_data_rd_way) &&
-        !(dr_data_wr_req && dr_data_wr_way == dr_data_rd_way);
-    ld_data_gnt = ld_data_req && ld_ok &&
-        !(drain_first && dr_data_wr_req && dr_data_wr_way == ld_data_way) &&
-        !(drain_first && dr_data_rd_req && dr_data_rd_way == ld_data_way);
+    ahead_ways = '0;
+    for (int p = 0; p < 2; p++) begin
+      if (dr_data_wr_req[p] && (dr_data_wr_urgent[p] || dr_data_pressure)) begin
+        ahead_ways[dr_data_wr_way[p]] = 1'b1;
+      end
+      if (dr_data_rd_req[p] && (dr_data_rd_urgent[p] || dr_data_pressure)) begin
+        ahead_ways[dr_data_rd_way[p]] = 1'b1;
+      end
+    end
+    ld_data_gnt = ld_data_req && !resv_ways[ld_data_way] &&
+        (ld_data_urgent || !ahead_ways[ld_data_way]);
+    for (int p = 0; p < 2; p++) begin
+      dr_data_wr_gnt[p] = dr_data_wr_req[p] && !(ld_data_req && ld_data_way == dr_data_wr_way[p] &&
+          (ld_data_urgent || !(dr_data_wr_urgent[p] || dr_data_pressure)));
+      dr_data_rd_gnt[p] = dr_data_rd_req[p] && !(ld_data_req && ld_data_way == dr_data_rd_way[p] &&
+          (ld_data_urgent || !(dr_data_rd_urgent[p] || dr_data_pressure)));
+    end
   end
 
-  // every macro access must name a valid way that holds the line of the request
+  // the line of a queued drain, taken from the slot that a port names
+  function automatic line_t slot_line(input int slot);
+    return dut.u_drain.u_queue.row_q[slot][DwAddrWidth-2:RowSelWidth];
+  endfunction
+
+  function automatic line_t written_line(input int port);
+    return slot_line(int'(dut.u_drain.u_queue.wr_slot[port]));
+  endfunction
+
+  // every macro access must name a way that owns the line of the request, on ways
+  // no reservation holds, and the design's grants must be the rule's
   always @(posedge clk) begin
     if (rst_n) begin
       if (ld_data_req && (mesi_q[line_set(
@@ -468,30 +509,46 @@ module tb_pipe;
           ))) begin
         fail("load read of a way that does not hold its line");
       end
-      if (dr_data_rd_req && (!(mesi_q[line_set(
-              dr_d1_line
-          )][dr_data_rd_way] inside {MesiE, MesiM}) || tag_q[line_set(
-              dr_d1_line
-          )][dr_data_rd_way] != line_tag(
-              dr_d1_line
-          ))) begin
-        fail("drain read of a way that does not own its line");
+      if (ld_data_req && dut.ld_data_gnt !== ld_data_gnt) begin
+        fail($sformatf("load grant %0b, the rule gives %0b", dut.ld_data_gnt, ld_data_gnt));
       end
+      for (int p = 0; p < 2; p++) begin
+        if (dr_data_rd_req[p] &&
+            (!(mesi_q[dr_data_rd_row[p][DataMacroAddrWidth-1:RowSelWidth]][dr_data_rd_way[p]] inside
+               {MesiE, MesiM}) || resv_ways[dr_data_rd_way[p]])) begin
+          fail("drain read of a way that does not own its line or is reserved");
+        end
+        if (dr_data_wr_req[p] &&
+            (!(mesi_q[dr_data_wr_row[p][DataMacroAddrWidth-1:RowSelWidth]][dr_data_wr_way[p]] inside
+               {MesiE, MesiM}) || resv_ways[dr_data_wr_way[p]])) begin
+          fail("drain write of a way that does not own its line or is reserved");
+        end
+        if (dr_write_valid[p] !== dr_data_wr_gnt[p]) begin
+          fail($sformatf("drain write report %0b on port %0d, the rule gives %0b", dr_write_valid[p],
+                         p, dr_data_wr_gnt[p]));
+        end
+        if (dr_write_valid[p] && (tag_q[dr_write_set[p]][dr_write_way[p]] != line_tag(written_line(p))
+            || line_set(written_line(p)) != dr_write_set[p])) begin
+          fail("drain write to a way that holds another line");
+        end
+      end
+      if (dr_data_rd_req[1] && !dr_data_rd_req[0]) fail("second read port used alone");
+      if (dr_data_wr_req[1] && !dr_data_wr_req[0]) fail("second write port used alone");
       if (ld_touch_valid &&
           ((snp_s2_inval && snp_s2_set == ld_touch_set && snp_s2_way == ld_touch_way) ||
            (victim_inval_valid && victim_inval_set == ld_touch_set &&
             victim_inval_way == ld_touch_way))) begin
         fail("load hit on a line that is removed in the same cycle");
       end
-      if (dr_write_valid && tag_q[dr_write_set][dr_write_way] != line_tag(dr_d2_line)) begin
-        fail("drain write to a way that holds another line");
-      end
     end
   end
 
   always @(posedge clk) begin
     ld_data_rdata <= ld_data_gnt ? mem_q[ld_data_way][ld_data_row] : {4{$urandom()}};
-    dr_data_rdata <= dr_data_rd_gnt ? mem_q[dr_data_rd_way][dr_data_rd_row] : {4{$urandom()}};
+    for (int p = 0; p < 2; p++) begin
+      dr_data_rdata[p] <= dr_data_rd_gnt[p] ? mem_q[dr_data_rd_way[p]][dr_data_rd_row[p]] :
+          {4{$urandom()}};
+    end
   end
 
   // miss model
@@ -619,6 +676,9 @@ module tb_pipe;
   assign snp_s2_inval = snp_s2_valid && !snp_pick_shared;
 
   assign victim_inval_valid = fill_state == FillEvict;
+  assign fill_inst_valid = fill_state == FillInstall && !pend[fill_slot].error;
+  assign fill_inst_set = line_set(pend[fill_slot].line);
+  assign fill_inst_way = WayWidth'(fill_way);
   assign victim_inval_set = line_set(pend[fill_slot].line);
   assign victim_inval_way = WayWidth'(fill_way);
 
@@ -627,6 +687,13 @@ module tb_pipe;
 
   // event counters and logs
   int n_dr_write;
+  int n_dr_pick;
+  int n_two_writes;
+  int n_two_reads;
+  int n_ld_lost_to_drain;
+  bit pick_seen;
+
+  assign pick_seen = dut.pick_valid && dut.pick_ready;
   int n_dr_read;
   int n_ld_read;
   int n_ld_req_cycles;
@@ -661,11 +728,18 @@ module tb_pipe;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dr_write_valid) begin
-        n_dr_write++;
-        drain_writes.push_back('{cycle, dr_data_wr_way, dr_data_wr_row});
+      for (int p = 0; p < 2; p++) begin
+        if (dr_write_valid[p]) begin
+          n_dr_write++;
+          drain_writes.push_back('{cycle, dr_data_wr_way[p], dr_data_wr_row[p]});
+        end
+        if (dr_data_rd_gnt[p]) n_dr_read++;
+        if (dr_write_valid[p] && dr_write_tx[p]) n_write_tx++;
       end
-      if (dr_data_rd_req && dr_data_rd_gnt) n_dr_read++;
+      if (pick_seen) n_dr_pick++;
+      if (&dr_write_valid) n_two_writes++;
+      if (&dr_data_rd_gnt) n_two_reads++;
+      if (ld_data_req && !ld_data_gnt && !resv_ways[ld_data_way]) n_ld_lost_to_drain++;
       if (ld_data_req) n_ld_req_cycles++;
       if (ld_data_req && ld_data_gnt) begin
         n_ld_read++;
@@ -675,7 +749,6 @@ module tb_pipe;
       if (ld_miss_valid && ld_miss.tx) n_ld_miss_tx++;
       if (dr_miss_valid && dr_miss_ready && dr_miss.tx) n_dr_miss_tx++;
       if (dr_miss_valid && dr_miss_ready && dr_miss.tx && dr_miss.upgrade) n_dr_upgrade_tx++;
-      if (dr_write_valid && dr_write_tx) n_write_tx++;
       if (dr_d1_valid && dr_clean_busy) begin
         n_busy_cancel++;
         if (!dr_d1_tx) n_busy_cancel_plain++;
@@ -699,6 +772,10 @@ module tb_pipe;
 
   task automatic clear_counters();
     n_dr_write = 0;
+    n_dr_pick = 0;
+    n_two_writes = 0;
+    n_two_reads = 0;
+    n_ld_lost_to_drain = 0;
     n_dr_read = 0;
     n_ld_read = 0;
     n_ld_req_cycles = 0;
@@ -810,17 +887,19 @@ module tb_pipe;
       end
       if (dr_clean_valid && !dr_clean_ready) n_clean_refused++;
 
-      // drain write
-      if (dr_write_valid) begin
-        if (!(mesi_q[dr_write_set][dr_write_way] inside {MesiE, MesiM})) begin
-          fail("drain write to a line that is not E or M");
+      // drain writes
+      for (int p = 0; p < 2; p++) begin
+        if (dr_write_valid[p]) begin
+          if (!(mesi_q[dr_write_set[p]][dr_write_way[p]] inside {MesiE, MesiM})) begin
+            fail("drain write to a line that is not E or M");
+          end
+          mesi_q[dr_write_set[p]][dr_write_way[p]] <= MesiM;
+          wbit_q[dr_write_set[p]][dr_write_way[p]] <=
+              wbit_q[dr_write_set[p]][dr_write_way[p]] | dr_write_tx[p];
         end
-        mesi_q[dr_write_set][dr_write_way] <= MesiM;
-        wbit_q[dr_write_set][dr_write_way] <= wbit_q[dr_write_set][dr_write_way] | dr_write_tx;
-      end
-      if (dr_data_wr_req && dr_data_wr_gnt) begin
-        mem_q[dr_data_wr_way][dr_data_wr_row] <= dr_data_wdata;
-        if (!dr_write_valid) fail("granted drain write without dr_write_valid");
+        if (dr_data_wr_gnt[p]) begin
+          mem_q[dr_data_wr_way[p]][dr_data_wr_row[p]] <= dr_data_wdata[p];
+        end
       end
 
       // fill engine
@@ -1149,9 +1228,7 @@ module tb_pipe;
       end
     end else begin
       int e1;
-      int e2;
       e1 = int'(dut.u_drain.d1_entry_q);
-      e2 = int'(dut.u_drain.d2_entry_q);
       if (mshr_done_valid) begin
         for (int e = 0; e < Cfg.StoreBufferEntries; e++) begin
           if (tb_waiting[e] && tb_mshr[e] == int'(mshr_done_id)) begin
@@ -1177,9 +1254,11 @@ module tb_pipe;
           tb_bound[e1] = 1'b0;
         end
       end
-      if (dr_write_valid) begin
-        tb_bound[e2] = 1'b0;
-        for (int m = 0; m < MshrCount; m++) joined[m][e2] = 1'b0;
+      for (int e = 0; e < Cfg.StoreBufferEntries; e++) begin
+        if (dut.queue_free[e]) begin
+          tb_bound[e] = 1'b0;
+          for (int m = 0; m < MshrCount; m++) joined[m][e] = 1'b0;
+        end
       end
       if (tx_abort) begin
         for (int e = 0; e < Cfg.StoreBufferEntries; e++) begin
@@ -1316,11 +1395,7 @@ module tb_pipe;
           c1_disturbed[id] = 1'b0;
           c1_missed[id] = 1'b0;
         end
-        if ((ld_data_req && !ld_ok) ||
-            (dr_data_wr_req && !dr_wr_ok && dr_data_wr_way == ld_data_way) ||
-            (dr_data_rd_req && !dr_rd_ok && dr_data_rd_way == ld_data_way)) begin
-          c1_disturbed[id] = 1'b1;
-        end
+        if (ld_data_req && resv_ways[ld_data_way]) c1_disturbed[id] = 1'b1;
         if (ld_miss_valid) c1_missed[id] = 1'b1;
         if (ld_data_urgent && ld_data_req && ld_data_gnt) urgent_load_grants++;
       end
@@ -1349,11 +1424,18 @@ module tb_pipe;
           ) && dr_miss.tx !== line_tx[dr_miss.line]) begin
         fail("drain miss carries the wrong transactional mark");
       end
-      if (dr_write_valid && line_tx.exists(dr_d2_line) && dr_write_tx !== line_tx[dr_d2_line]) begin
-        fail("drain write carries the wrong transactional mark");
-      end
-      if (dr_d2_valid !== dr_write_valid || (dr_d2_valid && dr_d2_tx !== dr_write_tx)) begin
-        fail("D2 report differs from the drain write");
+      for (int p = 0; p < 2; p++) begin
+        if (dr_write_valid[p]) begin
+          int slot;
+          slot = int'(dut.u_drain.u_queue.wr_slot[p]);
+          if (line_tx.exists(written_line(p)) && dr_write_tx[p] !== line_tx[written_line(p)]) begin
+            fail("drain write carries the wrong transactional mark");
+          end
+          if (!dr_q_valid[slot] || dr_q_line[slot] != written_line(p) ||
+              dr_q_tx[slot] !== dr_write_tx[p]) begin
+            fail("snoop match port of a slot differs from its drain write");
+          end
+        end
       end
       if (tx_abort) begin
         for (int i = 0; i < LoadIds; i++) ld_tx_mark[i] = 1'b0;
@@ -1371,8 +1453,9 @@ module tb_pipe;
             {ld_req_ready, st_req_ready, ld_rsp_valid, ld_tag_req, dr_tag_req,
                              ld_data_req, dr_data_rd_req, dr_data_wr_req, ld_miss_valid,
                              dr_miss_valid, dr_write_valid, sb_empty, tx_busy,
-                             fill_rsp_ready, dr_data_urgent, dr_data_pressure, ld_data_urgent,
-                             dr_clean_valid, dr_d1_tx, dr_d2_tx}
+                             fill_rsp_ready, dr_data_rd_urgent, dr_data_wr_urgent,
+                             dr_data_pressure, ld_data_urgent, dr_clean_valid, dr_d1_tx,
+                             dr_q_valid, dr_q_tx}
         )) begin
       fail("control output unknown");
     end
@@ -1828,6 +1911,7 @@ module tb_pipe;
     store(addr, 8'h0f, 64'h0000_0000_9999_9999);
     steps(12);
     if (n_dr_write != 0) fail("younger store drained while the older load waited");
+    if (n_dr_pick != 0) fail("younger store picked while the older load waited");
     force_ld_deny = 1'b0;
     wait_loads(20);
     drain_all(40);
@@ -1843,6 +1927,7 @@ module tb_pipe;
     drain_req = 1'b1;
     steps(12);
     if (n_dr_write != 0) fail("merged entry drained while the older load waited");
+    if (n_dr_pick != 0) fail("merged entry picked while the older load waited");
     force_ld_deny = 1'b0;
     wait_loads(20);
     drain_all(40);
@@ -1857,6 +1942,7 @@ module tb_pipe;
     store(dw_of(line, 5), 8'hff, 64'h7878_7878_7878_7878);
     steps(12);
     if (n_dr_write != 0) fail("younger full row drained under a held load");
+    if (n_dr_pick != 0) fail("younger full row picked under a held load");
     force_ld_deny = 1'b0;
     wait_loads(20);
     drain_all(40);
@@ -2074,16 +2160,17 @@ module tb_pipe;
       fail("drain starved behind a hit stream");
     end
     wait_loads(20);
-    // six occupied entries make the first drain request urgent
+    // Six entries waiting for their lookup put the drain ahead of the load. The
+    // first queued entry no longer counts, so seven stores keep six waiting.
     clear_counters();
     p_tag1_gnt = 0;
     for (int r = 0; r < 4; r++) store(dw_of(line, 2 * r), 8'h02, 64'h1100);
-    for (int r = 0; r < 2; r++) store(dw_of(other, 2 * r), 8'h02, 64'h2200);
+    for (int r = 0; r < 3; r++) store(dw_of(other, 2 * r), 8'h02, 64'h2200);
     steps(2);
     p_tag1_gnt = 1000;
-    while (!dr_data_rd_req) step();
-    if (!dr_data_pressure) fail("drain with six entries occupied raised no pressure");
-    if (dr_data_urgent) fail("drain urgent before it lost its way");
+    while (!dr_data_rd_req[0]) step();
+    if (!dr_data_pressure) fail("drain with six entries waiting for their lookup raised no pressure");
+    if (dr_data_rd_urgent[0]) fail("drain urgent before it lost its way");
     end_test(200);
   endtask
 
@@ -2306,6 +2393,11 @@ module tb_pipe;
     $display(
         "[%0d] random: %0d load hits checked against the replay bound, worst %0d cycles, %0d urgent grants",
         cycle, bound_checked, bound_worst, urgent_load_grants);
+    $display("[%0d] random: %0d cycles with two drain writes, %0d with two reads, %0d loads lost to drains",
+             cycle, n_two_writes, n_two_reads, n_ld_lost_to_drain);
+    if (n_two_writes == 0 || n_two_reads == 0 || n_ld_lost_to_drain == 0) begin
+      fail("random traffic never used both drain ports or put a drain ahead of a load");
+    end
     if (responses < cycles / 4 || n_dr_write < cycles / 20 || n_ld_miss < 20 || n_dr_miss < 20) begin
       fail("random traffic did not exercise the pipe");
     end
@@ -2345,7 +2437,7 @@ module tb_pipe;
   longint unsigned pass_cycles[$];
 
   always @(posedge clk) begin
-    if (rst_n && dr_d1_valid && dut.u_drain.d1_first_q && dr_d1_line == pass_line) begin
+    if (rst_n && dr_d1_valid && dr_d1_line == pass_line) begin
       pass_cycles.push_back(cycle);
     end
   end
@@ -2363,8 +2455,10 @@ module tb_pipe;
   longint write_cycle_of[line_t];
 
   always @(posedge clk) begin
-    if (rst_n && dr_write_valid && !write_cycle_of.exists(dr_d2_line)) begin
-      write_cycle_of[dr_d2_line] = longint'(cycle);
+    for (int p = 0; p < 2; p++) begin
+      if (rst_n && dr_write_valid[p] && !write_cycle_of.exists(written_line(p))) begin
+        write_cycle_of[written_line(p)] = longint'(cycle);
+      end
     end
   end
 
@@ -2381,8 +2475,9 @@ module tb_pipe;
   endfunction
 
   // A load stream and a store stream on one way. Every store takes a new partial
-  // row, so six or more entries stay occupied and each drain reads and writes the
-  // way. Each load must still be answered within its bound.
+  // row, and tag copy 1 is refused three cycles in four, so six or more entries
+  // keep waiting for their lookup while each queued drain reads and writes the way
+  // under pressure. Each load must still be answered within its bound.
   task automatic test_load_pressure();
     line_t ld_line;
     line_t st_lines[4];
@@ -2402,6 +2497,7 @@ module tb_pipe;
     urgent_load_grants = 0;
     high_cycles = 0;
     stores = 0;
+    p_tag1_gnt = 250;
     for (int i = 0; i < 600; i++) begin
       if (ld_req_valid && ld_accept_seen) ld_req_valid = 1'b0;
       if (st_req_valid && st_accept_seen) begin
@@ -2426,46 +2522,54 @@ module tb_pipe;
       end
       @(posedge clk);
       #1;
-      if (dut.u_sbuf.occupied_high_o) high_cycles++;
+      if (dut.u_sbuf.pressure_o) high_cycles++;
       @(negedge clk);
     end
     idle_core();
+    p_tag1_gnt = 1000;
     end_test(400);
     $display(
         "[%0d] pressure: %0d loads within the bound (worst %0d), %0d urgent grants, %0d stores, %0d cycles with six entries",
         cycle, bound_checked, bound_worst, urgent_load_grants, stores, high_cycles);
-    if (high_cycles < 400) fail("the store stream did not keep six entries occupied");
+    if (high_cycles < 400) fail("the store stream did not keep six entries waiting for their lookup");
     if (bound_checked < 100) fail("too few loads answered under occupancy");
     if (urgent_load_grants == 0) fail("no load needed its urgency");
   endtask
 
-  // DR3: an abort cancels a transactional drain to an E line in D0, D1 or D2
+  // DR3: an abort cancels a transactional drain to an E line in D0, D1 or the queue.
+  // D0 is held by refusing tag copy 1 and the queue by reserving every way. D1 lasts
+  // one cycle, so the abort is raised in the cycle the drain is there.
   task automatic test_abort_drain_stages();
     for (int stage = 0; stage < 3; stage++) begin
       line_t line;
       int writes;
       bit seen;
-      start_test($sformatf("abort with a transactional drain in D%0d", stage));
+      start_test($sformatf("abort with a transactional drain in %s",
+                           stage == 0 ? "D0" : stage == 1 ? "D1" : "the queue"));
       line = make_line(50 + stage, 13);
       preload(line, MesiE);
       step();
       tx_begin();
-      // keep the drain in the wanted stage
       case (stage)
         0: p_tag1_gnt = 0;
-        1: p_dr_rd_gnt = 0;
-        default: p_dr_wr_gnt = 0;
+        1: ;
+        default: begin
+          p_dr_rd_gnt = 0;
+          p_dr_wr_gnt = 0;
+        end
       endcase
       store(dw_of(line, 3), 8'h3c, 64'h0000_7777_7777_0000);
       drain_req = 1'b1;
       seen = 1'b0;
       for (int i = 0; i < 40 && !seen; i++) begin
-        step();
+        @(posedge clk);
+        #1;
         seen = stage == 0 ? dut.u_drain.d0_valid_q :
-            stage == 1 ? dut.u_drain.d1_valid_q : dut.u_drain.d2_valid_q;
+            stage == 1 ? dut.u_drain.d1_valid_q : dut.u_drain.u_queue.valid_q != '0;
+        @(negedge clk);
       end
-      if (!seen) fail($sformatf("drain never reached D%0d", stage));
-      steps(2);
+      if (!seen) fail($sformatf("drain never reached stage %0d", stage));
+      if (stage != 1) steps(2);
       writes = n_dr_write;
       tx_abort_now(1'b0);
       drain_req = 1'b0;
@@ -2473,7 +2577,7 @@ module tb_pipe;
       if (!sb_empty) fail("abort left an entry or a drain");
       if (tx_busy) fail("transactional work reported after the abort");
       steps(12);
-      if (n_dr_write != writes) fail($sformatf("drain in D%0d wrote after the abort", stage));
+      if (n_dr_write != writes) fail($sformatf("drain in stage %0d wrote after the abort", stage));
       if (mesi_q[13][way_of(line)] != MesiE || wbit_q[13][way_of(line)]) begin
         fail("line changed by the aborted drain");
       end
@@ -2908,9 +3012,9 @@ module tb_pipe;
     $display("tb_pipe: load valid %0b ready %0b, store valid %0b ready %0b, tx %0b%0b, empty %0b",
              ld_req_valid, ld_req_ready, st_req_valid, st_req_ready, tx_active, tx_aborted,
              sb_empty);
-    $display("tb_pipe: hold %0b c1 %0b, d0 %0b d1 %0b d2 %0b, entries %p", dut.u_load.hold_valid_q,
+    $display("tb_pipe: hold %0b c1 %0b, d0 %0b d1 %0b queue %b, entries %p", dut.u_load.hold_valid_q,
              dut.u_load.c1_valid_q, dut.u_drain.d0_valid_q, dut.u_drain.d1_valid_q,
-             dut.u_drain.d2_valid_q, dut.u_sbuf.state_q);
+             dut.u_drain.u_queue.valid_q, dut.u_sbuf.state_q);
     $fatal(1, "tb_pipe: watchdog at cycle %0d", cycle);
   end
 
