@@ -266,8 +266,17 @@ A code review of the complete block, both builds, found the cases below.
        a row read and a row write and the queue issues one of each per
        cycle. It was taken out again, because ``load_replay_younger_store``
        no longer reached its replay case and ``reset_mid_traffic`` lost one
-       of its setup conditions. The earlier drain stays, and the miss is a
-       known issue.
+       of its setup conditions. The drain queue of the second review (DR14
+       to DR18) issues two reads and two writes a cycle on registered
+       reservations and carries 1.00 loads and 0.84 stores per cycle
+       (``make test``, ``random_hit_stream``). Each partial store holds a
+       slot for its read and its write, and D0 picks only while the queue
+       can take the entries in D0 and D1 and the new one, so a load masking
+       a candidate holds the next pick. With the room check moved from the
+       pick to the D0 tag read, which decision 13 of the protocol model does
+       not allow, the same stream carried 0.96 stores per cycle in a
+       ``make test`` run of a variant that is not committed. The stores
+       remain short of the target.
      - open
      - ``random_hit_stream``
    * - 2
@@ -328,10 +337,11 @@ Review of the drain-queue and timing revision
 One reviewer, with only the requirements and the revised plan, worked cases
 through the drain queue, the registered data-way reservations and the rule
 that a one-cycle path crosses at most one unit boundary. The plan was fixed
-as below before the queue was designed. The block still drains in order
-(`Microarchitecture <microarchitecture.rst>`__, section Drain pipeline), so
-every fix is planned. The tests named sweep the timing of their events so
-that they reach each case in the in-order drain and in the queue.
+as below before the queue was designed. The block now drains through the
+queue (`Microarchitecture <microarchitecture.rst>`__, section Drain
+pipeline), and the tests named pass on it in both builds. The tests sweep
+the timing of their events so that they reach each case in the in-order
+drain and in the queue. ``make model`` was not run again for the queue RTL.
 
 .. list-table:: Review of the drain-queue and timing revision
    :header-rows: 1
@@ -354,9 +364,10 @@ that they reach each case in the in-order drain and in the queue.
      - Pressure counts only the entries still waiting for their lookup. A
        queued drain goes ahead of the load only after a stated number of
        lost cycles, chosen so that random loads practically never replay.
-     - planned
+     - built
      - ``drain_random_pressure`` (replay bound and value of every load),
-       ``random_hit_stream`` (throughput)
+       ``random_hit_stream`` (throughput, 1.00 loads and 0.84 stores per
+       cycle, see row 1 of the first review)
    * - DR15
      - All lines of a small region are in one way, and the core stores to
        their rows in turn every cycle while it loads one of them. Under
@@ -366,7 +377,7 @@ that they reach each case in the in-order drain and in the queue.
      - A load that has replayed twice goes ahead of every drain on its way
        and masks the queue's candidates on that way from flops. The replay
        bound of five cycles stays.
-     - planned
+     - built
      - ``load_vs_one_way_stores``
    * - DR16
      - A plain store is in D1 in the cycle in which S2 of a SNP_INVAL or
@@ -378,7 +389,7 @@ that they reach each case in the in-order drain and in the queue.
      - D1 applies the S2 and victim events of its own cycle to its compare,
        as C1 does. No queued write issues in the cycle of an S2 event on its
        set and way or of an abort.
-     - planned
+     - built
      - ``drain_lookup_vs_invalidation``, ``victim_vs_queued_write``,
        ``fill_vs_queued_entry``, ``make model`` (``pipe-queue`` passes,
        ``pipe-queue-d1-broken`` fails as expected)
@@ -391,7 +402,7 @@ that they reach each case in the in-order drain and in the queue.
      - A plain match in D1 or in the queue makes the snoop treat the line
        as dirty, so data follows. Whether the write issues in the S1 cycle
        or is cancelled at S2, the data read after S3 is consistent.
-     - planned
+     - built
      - ``drain_full_row_vs_inval``, ``snoop_vs_queued_write``, ``make
        model`` (``pipe-queue-snoop-match-broken`` fails as expected)
    * - DR18
@@ -405,7 +416,7 @@ that they reach each case in the in-order drain and in the queue.
        taken at the read slot, only after every older entry of the row has
        written, and the macro is read when the row buffer no longer holds
        the row.
-     - planned
+     - built
      - ``drain_row_buffer_pair``, ``drain_same_row_pair``, ``make model``
        (``pipe-queue-row-order-broken`` fails as expected)
 

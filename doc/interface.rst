@@ -431,8 +431,11 @@ core's loads before that.
 
 An accepted plain store becomes visible without any later request of the
 core, whatever loads the core presents in the meantime, as long as the home
-node answers its requests. No bound on that time is specified. A core that needs
-the store visible at a known point uses ``CtrlFence``.
+node answers its requests. A plain store to a line held in E or M, accepted
+while the store buffer holds no other store, is written into its line at most
+39 cycles after its acceptance when no snoop, fill or victim access takes a
+data way meanwhile. No bound is specified otherwise. A core that needs the
+store visible at a known point uses ``CtrlFence``.
 
 Control operations
 ------------------

@@ -22,7 +22,8 @@ Units
      - Owns
    * - ``adl_pipe``
      - Load pipeline C0 to C3, store accept, the 8-entry merging store buffer,
-       store-to-load forwarding, drain pipeline D0 to D2, the load response
+       store-to-load forwarding, drain pipeline D0 and D1 with the drain
+       queue, the load response
        port and the ordering of fill responses into it.
    * - ``adl_tag``
      - The two tag macros, the MESI, R, W and pseudo-LRU flops, tag compare,
@@ -91,16 +92,28 @@ Each data macro serves one access per cycle, in this order:
 
 1. snoop data read,
 2. fill and victim engine,
-3. load read, or an urgent drain,
-4. drain.
+3. load read,
+4. drain queue.
 
-A drain is urgent when its D1 read or its D2 write has lost its way two cycles
-in a row (``dr_data_urgent``). Both drain requests then go ahead of the load,
-which replays C1 in the next cycle. While six or more store-buffer entries are
-occupied (``dr_data_pressure``), the drain also goes ahead of the load, but
-only until the load has replayed twice in a row (``ld_data_urgent``). From then
-on the load goes first, so a steady store stream cannot hold a load in C1 (see
-`Replay bound`_).
+The snoop and the fill engine state the ways they take in a cycle as
+reservation vectors (``snp_resv_ways``, ``fill_resv_ways``), known from their
+flops at the start of the cycle. The drain queue chooses its candidates from
+its own flops and these vectors, and the load's hit way, which arrives late,
+only masks them. ``adl_pipe`` and ``adl_data`` compute the grants of the load
+and of the drain from the same signals, so no grant is returned between the
+two units.
+
+A queued drain goes ahead of the load on its way when it is urgent, or while
+six or more store-buffer entries are still waiting for their lookup
+(``dr_data_pressure``). A drain becomes urgent after four lost cycles
+(``dr_data_rd_urgent``, ``dr_data_wr_urgent``), counted while it is queued,
+over its read and its write together, in the cycles in which it could issue
+but a snoop data read, the fill or victim engine or the load held its way.
+Entries already looked up do not count towards the pressure, because a
+pipelined drain holds four or five of them at one store a cycle. A load that
+has replayed twice in a row (``ld_data_urgent``) goes ahead of every drain on
+its way and masks the queue's candidates there, so the replay bound holds
+(see `Replay bound`_). The urgency and pressure flags are flops.
 
 Tag copy 0 serves a fill tag write first and loads second. A load refused copy
 0 stays in C0 for that cycle. The load in C0 reads copy 0 in every cycle,
@@ -118,11 +131,19 @@ Row buffer
 ----------
 
 ``adl_data`` keeps one row buffer with the last row read by a load or a drain
-(valid bit, set, way, row and 128 bits). A load or drain read of that row is
-served from it without a macro enable. Each write to that row updates it,
+(valid bit, set, way, row and 128 bits). A granted load or drain read of that
+row is served from it without a macro enable. Such a read still holds its way
+in the grant rule, so ``adl_pipe`` and ``adl_data`` agree on the grants
+without ``adl_pipe`` seeing the buffer. Each write to that row updates it,
 and a fill write to its set and way clears it. The valid bit is reset. A load
 reaches the row buffer only after a tag hit, so the buffer does not serve a
 line that has since been invalidated and refilled.
+
+When a load and drains read macros in the same cycle, the buffer keeps the
+load's row, because the store of an in-place update then drains into the row
+that its load has just read and needs no macro read. Without a load read it
+keeps the row of the older drain read from a macro, and a read served from
+the buffer leaves it unchanged.
 
 Load pipeline
 =============
@@ -186,11 +207,9 @@ provided that no snoop data read and no fill or victim access takes its way
 while it is in C1. Without contention the response comes two cycles after the
 first C1 cycle. The five cycles are a cycle in which a fill response takes the
 response slot, which can happen only in the load's first C1 cycle, two cycles
-lost to drains, the cycle of the read, and C2. A drain stage becomes urgent
-only after losing two cycles, and the D1 read is asked only while D2 is free,
-so in the cycle in which the load becomes urgent no drain stage is urgent and
-the load wins its way. ``tb_pipe`` checks the bound on every load that meets
-the condition.
+lost to urgent drains or drains under pressure, the cycle of the read, and C2.
+After two replays the load goes ahead of every drain on its way. ``tb_pipe``
+checks the bound on every load that meets the condition.
 
 Stores and the store buffer
 ===========================
@@ -228,28 +247,63 @@ Drain pipeline
      - The oldest eligible entry that is not waiting on an MSHR is picked,
        and tag copy 1 is read.
    * - D1
-     - Tags are compared with the MESI and W flops. On an E or M hit the row
-       is read unless the mask is full or the row buffer holds it. A
-       transactional store needs E, or M with W set, and asks for a clean
-       copy on M with W clear. A miss, or an S hit, is handed to
+     - Tags are compared with the MESI and W flops, with the S2 downgrade or
+       invalidation and the victim invalidation of the same cycle applied.
+       An E or M hit enters the drain queue with its set, way, row and store
+       bytes. A transactional store needs E, or M with W set, and asks for a
+       clean copy on M with W clear. A miss, or an S hit, is handed to
        ``adl_miss`` as RD_UNIQUE, with the way of the S copy and the
        transactional flag, and the entry waits for that MSHR.
-   * - D2
-     - The state flops are checked again, with the same rule for a
-       transactional store. The merged row is written, the line becomes M
-       and, for a transactional store, W is set. The entry is freed.
+   * - Queue
+     - Up to four entries. Each cycle up to two row reads and two row
+       writes issue, each on a different way that no higher-priority client
+       holds. The read row is merged under the store bytes, and the write
+       makes the line M, sets W for a transactional store and frees the
+       store-buffer entry.
 
-A drain is cancelled and retried from D0 when its line is no longer E or M in
-the same way at D2, and when the snoop in S2 downgrades or invalidates its
-line in the D2 cycle. A drain in D2 while the snoop of its line is in S1
-completes, and the snoop then reads its data. Two drains to the same way
-alternate between the read of one and the write of the other. The abort edge
-cancels every drain in D0 to D2, and no drain request is raised in the abort
-cycle.
+D0 picks an entry only while the queue can take every entry in D0 and D1 and
+the new one, counting the slots that the writes of the same cycle free, so a
+D1 hit never waits for a slot. A store-buffer entry that D0 has picked never
+takes a merge again, also after its queue entry is cancelled, because a store
+merged into it would become older than a younger entry of its row.
+
+The queue never reads the state flops. Its candidates are chosen from its own
+flops and the reservation vectors, writes first and then reads, oldest first,
+and the load's hit way masks them late (see `Macro priorities`_). An entry
+needs a read unless its mask is full, and a row served from the row buffer
+counts as that read. Two entries of one row issue in age order: the younger
+reads only after the older has written. The store's own bytes and mask stay
+in the store buffer, so forwarding is unchanged. The ports, the issue order
+and the counting of lost cycles are specified in `Unit interfaces
+<unit_interfaces.rst>`__, section Drain queue.
+
+A queued entry is cancelled and its store-buffer entry retried from D0 with
+its original mask when an S2 downgrade or invalidation, a victim invalidation
+or a fill install names its set and way, and the abort edge cancels every
+entry. No queued write issues in the cycle of such an event or of an abort.
+S1 matches D1 and every queue entry (``dr_q_valid``, ``dr_q_line``,
+``dr_q_tx``). A transactional match is a conflict, and a plain match makes
+the snoop treat the line as M, so data follows: the write either issues in
+the S1 cycle and the data read after S3 sees it, or it is cancelled at S2 and
+the store is written again after the line comes back.
+
+Without snoop data reads and fill or victim accesses on the ways of the queue,
+a queued entry is written within 28 cycles of entering the queue. It and the
+older entries make at most eight accesses. A cycle without one of them has a
+candidate masked by the load, which happens to each entry at most four times
+before it is urgent, and an urgent drain yields only to a load that has
+replayed twice, which is at most once for every two drain accesses on that
+way. A store accepted into an empty store buffer closes eight cycles after
+its acceptance, is picked in the next cycle and enters the queue at the end
+of D1, so it is written at most 39 cycles after its acceptance.
+``drain_starvation`` checks that bound (`Interface <interface.rst>`__,
+section Stores).
 
 A transactional store never writes an M line whose W is clear, because the
 home node must keep the line's value from before the transaction. Such a
-drain raises ``dr_clean_valid`` in D1, and ``adl_miss`` makes a clean copy
+drain raises ``dr_clean_valid`` in D1, unless a queued drain of the line would
+write in the middle of the copy, in which case it is cancelled and comes back
+later. ``adl_miss`` makes a clean copy
 (four row reads into a write-back entry and WR_CLEAN) when it takes the
 request. The drain is cancelled whether the request is taken or not. The line
 stays M until the WB_ACK of the copy turns it E, and the next pass of the
@@ -284,7 +338,8 @@ Snoop pipeline
    * - S1
      - Tags are compared with MESI, R and W. The address is matched against
        the write-back entries, the MSHRs, transactional loads in C1 and C2
-       and drains in D1 and D2. The signature is probed (adl-sig). The
+       and drains in D1 and in the drain queue. The signature is probed
+       (adl-sig). The
        outcome (final state, data source and conflict) is decided here and
        registered.
    * - S2
@@ -318,7 +373,8 @@ Conflicts
 The conflict check is made in S1 on the state flops and on the accesses that
 change them at the end of that cycle. A transactional load of the snooped line
 in C1 or C2 counts as R, also while it replays in C1 and whether it hits or
-misses, and a transactional drain of the line in D1 or D2 counts as W when the
+misses, and a transactional drain of the line in D1 or in the queue counts as
+W when the
 line hits. A conflict is SNP_INVAL on R, any snoop on W,
 or, in adl-sig, SNP_INVAL on a signature hit. It is registered into S2 and
 reaches ``adl_txc`` two cycles after the snoop is accepted, so
@@ -486,7 +542,7 @@ after their acceptance. The others are registered and act from the next
 cycle, so a store accepted with them is already in the store buffer.
 
 The outermost ``CtrlCommit`` waits until the store buffer is empty with no
-drain in D0 to D2, no transactional load is in C0 to C2, and no MSHR has a
+drain in D0, D1 or the queue, no transactional load is in C0 to C2, and no MSHR has a
 transactional waiter or a capacity request. Snoops and commit are ordered at
 S1. ``adl_txc`` evaluates the commit condition in the cycle that becomes the
 first commit cycle (``tx_commit``), from ``conflict_pending``, the abort
@@ -504,9 +560,9 @@ changes its line, the cycle in which ``CtrlAbort`` or the nesting
 ``CtrlBegin`` acts, and the cycle in which ``adl_txc`` sees
 ``capacity_abort_req`` or the registered ``irq_i``. At that edge all lines
 with W set become invalid, R, W and the signature clear, the store buffer is
-emptied, waiting loads lose their transactional mark, and all drains in D0
-to D2 and unsent clean-copy requests are cancelled. A cancelled D2 writes
-neither its row nor the state flops. A load in C1 in the abort cycle sets no
+emptied, waiting loads lose their transactional mark, and all drains in D0,
+D1 and the queue and unsent clean-copy requests are cancelled. No queued
+write issues in the abort cycle. A load in C1 in the abort cycle sets no
 R. A WR_CLEAN already sent cannot be recalled, which is why its WB_ACK checks
 the line state. A fill for a load that lost its mark does not set R.
 
@@ -520,7 +576,7 @@ in an abort cycle or in a commit cycle, where the commit wins.
 
 R is set in C1 for a transactional hit and at install for a transactional
 waiter, and an S upgrade keeps the R bit of the copy it overwrites. W is set
-by a transactional drain write in D2. The C1 rule that treats a line being
+by a transactional drain write from the queue. The C1 rule that treats a line being
 invalidated by S2 as invalid keeps R from being set on a line whose
 invalidation the snoop did not see. The gang clear and the gang invalidate
 are applied in ``adl_tag`` on the gated clock, ahead of every other state
@@ -675,10 +731,11 @@ net runs, where the top's own logic and the chip ports count as one block.
 its start and end point and the units it runs through, each unit named with
 the net on which the path enters it.
 
-The load path from the tag compare to the data-macro enable crosses three
-blocks in one cycle, and the data grant returns to ``adl_pipe`` in the same
-cycle. Its budget is given below, as times after the clock edge, on the
-driving and the receiving side of each crossing.
+The load path runs from the tag compare in ``adl_tag`` to the data-macro
+enable in ``adl_data`` and, inside ``adl_pipe``, to the load and drain grants,
+the drain write reports and the pick of D0, which counts the slots that the
+writes of the cycle free. Its budget is given below, as times after the clock
+edge, on the driving and the receiving side of each crossing.
 
 .. list-table:: Load path budget
    :header-rows: 1
@@ -696,14 +753,12 @@ driving and the receiving side of each crossing.
      - ``ld_data_req``
      - 1,705 ps
      - 1,749 ps
-   * - ``adl_data`` to ``adl_pipe``
-     - ``ld_data_gnt``
-     - 2,393 ps
-     - 2,474 ps
 
-The grant no longer reaches the tag-macro enable, because the load in C0
-reads copy 0 whatever C1 does, and the enable counters of ``adl_regs`` count
-registered pulses. The budget above was derived before these two cuts.
+The figures were derived by ``make synth`` when ``adl_data`` still returned
+the load grant (2,393 ps at the driver, 2,474 ps at the receiver), before the
+load in C0 read copy 0 whatever C1 does and before the enable counters of
+``adl_regs`` counted registered pulses. The grant is now computed on both
+sides, and no synthesis has been run since.
 
 Crossings
 ---------
@@ -730,6 +785,13 @@ register are listed below.
    * - ``victim_busy_ways``, ``victim_busy_any``
      - Flops in ``adl_snoop``. The ways answer the ``victim_set`` of the
        previous cycle, and the flag says whether any line read is pending.
+   * - ``dr_q_valid``, ``dr_q_line``, ``dr_q_tx``
+     - Slot flops of the drain queue. S1 matches them instead of a write
+       grant of the same cycle.
+   * - Load and drain data grants
+     - Computed in ``adl_pipe`` and in ``adl_data`` from the reservation
+       vectors, the urgency and pressure flops, the drain candidates and
+       the load's hit way, so neither unit returns a grant.
 
 The following paths still cross two boundaries in one cycle. They are
 known limits of the present RTL.
@@ -740,12 +802,14 @@ known limits of the present RTL.
 
    * - Path
      - Reason
-   * - Snoop data read and fill row access to ``adl_data``, then the load
-       and drain grants back to ``adl_pipe``
-     - The reservation vector of ways registered one cycle ahead is not
-       built, so the grants are still returned by ``adl_data``.
-   * - Drain write grant to ``adl_tag`` (``dr_write_valid``) and to
-       ``adl_snoop`` (``dr_d2_valid``)
+   * - Snoop data read and fill row access to the reservation vectors
+       (``snp_resv_ways``, ``fill_resv_ways``) of ``adl_pipe`` and
+       ``adl_data``
+     - ``adl_l1`` decodes the vectors from the requests of the same cycle
+       until ``adl_snoop`` and ``adl_miss`` drive them from flops. The drain
+       candidates also follow them in ``adl_pipe`` before they reach
+       ``adl_data``.
+   * - Drain write report to ``adl_tag`` (``dr_write_valid``)
      - The grant follows the load's hit way, and the state write is not
        yet registered.
    * - Victim invalidation (``victim_inval_valid``) to ``adl_pipe`` and
@@ -757,15 +821,14 @@ known limits of the present RTL.
    * - Load and drain misses to ``adl_miss`` (``ld_miss_valid``,
        ``dr_miss_valid``) and their ready signals
      - They follow the tag compare of the same cycle.
-   * - Copy 1 and copy 0 grants (``dr_tag_gnt``, ``fill_tag_rd_gnt``,
-       ``fill_tag_wr_gnt``, ``ld_tag_gnt``)
+   * - Copy 1 and copy 0 grants (``fill_tag_rd_gnt``, ``fill_tag_wr_gnt``,
+       ``ld_tag_gnt``, and the drain's copy 1 grant, which ``adl_pipe``
+       computes from ``snp_tag_req`` and the fill requests)
      - They follow the snoop lookup, which is ``snp_valid_i`` through
        ``adl_snoop``.
    * - ``conflict_pending`` through ``adl_txc`` to ``tx_commit`` and
        ``victim_hold``
      - It follows the S1 tag compare.
-   * - Drain read grant to the copy 1 read of D0 (``dr_tag_req``)
-     - D0 reads copy 1 only when D1 frees, and D1 frees on the data grant.
    * - Load and drain misses through the MSHR marks to the R bit of a fill
        tag write (``fill_tag_wr_r``)
      - The mark of a joining load is taken in the cycle of the tag write.

@@ -87,12 +87,14 @@ Drain pipe and tag copy 1
      - meaning
    * - ``dr_tag_req``, ``dr_tag_set``
      - pipe to tag
-     - D0 read of tag copy 1, raised only when the entry enters D1 if it is
-       granted
-   * - ``dr_tag_gnt``
-     - tag to pipe
-     - copy 1 is given to the drain this cycle. Copy 1 priority is snoop
-       lookup, then fill tag write, then fill tag read, then drain lookup.
+     - D0 read of tag copy 1, raised in every cycle an entry is in D0. The
+       entry enters D1 when the read is granted.
+   * - ``snp_tag_req``, ``fill_tag_wr_req``, ``fill_tag_rd_req``
+     - snoop and miss to pipe
+     - the drain computes its copy 1 grant from these requests by the rule
+       of ``adl_tag``: snoop lookup, then fill tag write, then fill tag read,
+       then drain lookup. ``adl_tag`` still drives ``dr_tag_gnt``, and
+       ``adl_l1`` leaves it unconnected.
    * - ``dr_tag_line``
      - pipe to tag
      - line address of the drain in D1
@@ -102,18 +104,18 @@ Drain pipe and tag copy 1
        ``dr_tag_req``
    * - ``dr_write_valid``, ``dr_write_set``, ``dr_write_way``, ``dr_write_tx``
      - pipe to tag
-     - D2 write: the line becomes M, the pseudo-LRU is updated, and W is set
-       when ``dr_write_tx`` is high. Raised only in the cycle in which the
-       row write is granted.
+     - two reports, one per queue write port (two-element packed arrays).
+       The line becomes M, the pseudo-LRU is updated, element 0 first, and W
+       is set when ``dr_write_tx`` is high. Raised only in the cycle in which
+       the row write is granted. The two reports never name one line.
    * - ``dr_d1_state_set``, ``dr_d1_state``
      - pipe to tag and back
      - line state of the set of the entry in D1. The set is registered when
-       the entry enters D1, because the entry's row does not change while it
-       drains.
-   * - ``dr_d2_state_set``, ``dr_d2_state``
-     - pipe to tag and back
-     - line state of the set of the entry in D2, registered when it enters
-       D2
+       the entry enters D1.
+
+``adl_tag`` keeps its ``dr_d2_state_set`` port. ``adl_l1`` ties its set to
+zero and leaves its state unconnected, because no stage after D1 reads the
+state flops.
 
 Drain queue
 -----------
@@ -126,8 +128,9 @@ hit way, which arrives late, only masks them. The module is instantiated in
 ``adl_pipe_drain``, and its ports keep the names below inside ``adl_pipe``.
 Ports with a ``[p]`` index are two-element packed arrays, and element 0
 always carries the older of two entries. D0 picks an entry only while
-``room`` is at least the number of entries in D0 and D1 plus one, so a D1 hit
-never waits for a slot.
+``room_next`` is at least the number of entries in D0 and D1 plus one. The
+room at the start of a cycle then never falls below the number of entries in
+D0 and D1, so a D1 hit never waits for a slot.
 
 .. list-table::
    :header-rows: 1
@@ -145,6 +148,9 @@ never waits for a slot.
    * - ``room``
      - out
      - number of free slots at the start of the cycle, from flops (0 to 4)
+   * - ``room_next``
+     - out
+     - ``room`` plus the number of writes granted in this cycle
    * - ``snp_resv_ways``, ``fill_resv_ways``
      - in
      - ways that the snoop data read and the fill and victim engine take in
@@ -212,9 +218,10 @@ never waits for a slot.
      - out
      - any slot is valid
 
-An entry needs a row read unless its mask is full. In the cycle after its
-read is granted, the row on ``rd_rdata`` is merged under the store bytes, and
-the merged row is what the entry writes. The store-buffer entry keeps only
+An entry needs a row read unless its mask is full, and an entry with a full
+mask writes its store bytes. In the cycle after its read is granted, the row
+on ``rd_rdata`` is merged under the store bytes, and the merged row is what
+the entry writes, in that cycle or later. The store-buffer entry keeps only
 the store's own bytes and mask, so forwarding does not change.
 
 Issue
@@ -332,12 +339,14 @@ Fill engine and tags
        copies, and the line state, R and the pseudo-LRU are set. The miss
        unit must have done a fill read of the same set before and no other
        fill write since. Granted only in a cycle without a snoop lookup, and
-       then ``ld_tag_gnt`` is low.
+       then ``ld_tag_gnt`` is low. A granted tag write also cancels a queued
+       drain of its set and way (``fill_inst_valid`` in ``adl_pipe``).
    * - ``victim_inval_valid``, ``victim_inval_set``, ``victim_inval_way``
      - miss to tag, pipe
      - the chosen victim becomes I with R and W clear. The same port drops
-       the S copy of an upgrade whose fill had an error. The drain pipe
-       cancels a D2 write to the same set and way in that cycle.
+       the S copy of an upgrade whose fill had an error. The drain cancels a
+       queued entry of the same set and way, and no queued write of it
+       issues in that cycle.
    * - ``clean_ack_valid``, ``clean_ack_set``, ``clean_ack_way``
      - miss to tag
      - WB_ACK of a clean copy: M becomes E if the line is still M. No
@@ -350,13 +359,17 @@ Data array
 ----------
 
 Every client names a way and a macro row. Per way and cycle, the priority is
-snoop read, then fill and victim engine, then load read, then drain. A drain
-that raises ``dr_data_urgent``, or ``dr_data_pressure`` without
-``ld_data_urgent``, goes ahead of the load. A read that hits the
-row buffer (the last row read, with its set, way and row) is granted without
-a macro enable and returns the buffered row in the next cycle. Every write
-to that row updates the buffer, and a fill write to its set and way clears
-it. Read data reflects the row before any write granted in the same cycle.
+snoop read, then fill and victim engine, then load read, then the drain
+queue. The snoop and the fill engine name the ways they take in the cycle in
+``snp_resv_ways`` and ``fill_resv_ways``, and their accesses stay on those
+ways. A drain candidate goes ahead of the load when its urgency flag or
+``dr_data_pressure`` is high, unless ``ld_data_urgent`` is high. ``adl_pipe``
+computes the same grants from the same signals (section Drain queue), so
+``adl_data`` returns none. A granted read that hits the row buffer (the last
+row read, with its set, way and row) needs no macro enable and returns the
+buffered row in the next cycle, and it still holds its way. Every write to
+that row updates the buffer, and a fill write to its set and way clears it.
+Read data reflects the row before any write granted in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -364,34 +377,43 @@ it. Read data reflects the row before any write granted in the same cycle.
    * - signal
      - direction
      - meaning
-   * - ``ld_data_req``, ``ld_data_way``, ``ld_data_row``, ``ld_data_gnt``,
-       ``ld_data_rdata``
+   * - ``snp_resv_ways``, ``fill_resv_ways``
+     - snoop and miss to data and pipe
+     - ways taken by the snoop data read and by the fill and victim engine
+       in this cycle. ``adl_l1`` decodes them from ``snp_data_req`` and
+       ``fill_data_req`` until ``adl_snoop`` and ``adl_miss`` drive them
+       from flops.
+   * - ``ld_data_req``, ``ld_data_way``, ``ld_data_row``, ``ld_data_rdata``
      - pipe to data
-     - C1 load read, data in C2
+     - C1 load read, data in C2. The load is granted when its way is in
+       neither reservation vector and, unless ``ld_data_urgent`` is high, no
+       drain candidate on its way is ahead of it.
    * - ``dr_data_rd_req``, ``dr_data_rd_way``, ``dr_data_rd_row``,
-       ``dr_data_rd_gnt``, ``dr_data_rdata``
+       ``dr_data_rd_urgent``, ``dr_data_rdata``
      - pipe to data
-     - D1 drain read for the merge, data in D2
+     - two drain read candidates (element 0 the older), data in the next
+       cycle. A candidate is granted unless the load asks for its way and
+       ``ld_data_urgent`` is high or the candidate is not ahead of the load.
    * - ``dr_data_wr_req``, ``dr_data_wr_way``, ``dr_data_wr_row``,
-       ``dr_data_wdata``, ``dr_data_wr_gnt``
+       ``dr_data_wdata``, ``dr_data_wr_urgent``
      - pipe to data
-     - D2 row write. Between the two drain requests the write goes first.
-   * - ``dr_data_urgent``
-     - pipe to data
-     - the drain has lost its way two cycles in a row
+     - two drain write candidates, granted by the same rule as the reads.
+       The four drain candidates of a cycle are on different ways that no
+       reservation holds.
    * - ``dr_data_pressure``
      - pipe to data
-     - six or more store-buffer entries are occupied. The drain goes ahead
-       of a load unless ``ld_data_urgent`` is high.
+     - six or more store-buffer entries are waiting for their lookup, from
+       a flop. Every drain candidate is then ahead of a load.
    * - ``ld_data_urgent``
      - pipe to data
-     - the load in C1 has replayed two cycles in a row. It goes ahead of a
-       drain that raises only ``dr_data_pressure``.
+     - the load in C1 has replayed two cycles in a row, from a flop. It goes
+       ahead of every drain on its way.
    * - ``fill_data_req``, ``fill_data_we``, ``fill_data_way``,
        ``fill_data_row``, ``fill_data_wdata``, ``fill_data_gnt``,
        ``fill_data_rdata``
      - miss to data
-     - victim copy reads and fill writes, one row a cycle
+     - victim copy reads and fill writes, one row a cycle. ``fill_data_gnt``
+       is low only when the snoop reads the same way.
    * - ``snp_data_req``, ``snp_data_way``, ``snp_data_row``,
        ``snp_data_rdata``
      - snoop to data
@@ -400,6 +422,10 @@ it. Read data reflects the row before any write granted in the same cycle.
      - data to regs
      - per-way macro enable of this cycle, registered in adl_regs before it
        is counted
+
+When a load and drains read macros in one cycle, the row buffer keeps the
+load's row. Without a load read it keeps the row of the older drain read
+from a macro, and a read served from the buffer leaves it unchanged.
 
 Pipe and miss unit
 ------------------
@@ -536,19 +562,22 @@ Pipe and snoop unit
    * - ``dr_d1_valid``, ``dr_d1_line``, ``dr_d1_tx``
      - pipe to snoop, miss
      - a drain in D1, transactional when ``dr_d1_tx`` is high
-   * - ``dr_d2_valid``, ``dr_d2_line``, ``dr_d2_tx``
+   * - ``dr_q_valid``, ``dr_q_line``, ``dr_q_tx``
      - pipe to snoop
-     - a drain whose row write is granted this cycle. A snoop in S1 that
-       matches it treats the line as M, and as W when ``dr_d2_tx`` is high.
+     - the four drain-queue slots, from flops (``slot_valid``,
+       ``slot_line`` and ``slot_tx`` of the queue). A snoop in S1 that
+       matches a slot treats the line as M, so data follows, and as W when
+       that slot's ``dr_q_tx`` is high.
    * - ``ld_c1_tx_valid``, ``ld_c1_line``, ``ld_c2_tx_valid``, ``ld_c2_line``
      - pipe to snoop
      - transactional loads in C1 and C2
    * - ``snp_s2_valid``, ``snp_s2_set``, ``snp_s2_way``, ``snp_s2_inval``
      - snoop to pipe
      - S2 changes the state of that line this cycle, to I when
-       ``snp_s2_inval`` is high. A drain in D2 or D1 to the same set and way
-       is cancelled and retried, and a load in C1 treats the way as a miss
-       when it is invalidated.
+       ``snp_s2_inval`` is high. A drain in D1 or in the queue on the same
+       set and way is cancelled and retried, no queued write of it issues
+       in that cycle, and a load in C1 treats the way as a miss when it is
+       invalidated.
 
 Snoop unit and miss unit
 ------------------------
@@ -603,7 +632,7 @@ Transaction control
        store-buffer entry drains without waiting to merge
    * - ``sb_empty``
      - pipe to txc
-     - the store buffer is empty and no drain is in D0 to D2
+     - the store buffer is empty and no drain is in D0, D1 or the drain queue
    * - ``tx_active``
      - txc to pipe, miss, regs
      - state ACTIVE. Loads and stores accepted now are transactional.
@@ -621,7 +650,7 @@ Transaction control
      - txc to pipe, tag, miss, sig
      - abort cycle. At its end W lines become invalid (``tx_gang_inval`` of
        adl_tag), R, W and the signature clear, the store buffer empties,
-       drains in D0 to D2 are cancelled without writing, unsent clean-copy
+       drains in D0, D1 and the queue are cancelled without writing, unsent clean-copy
        requests are dropped, and loads and MSHRs lose their transactional
        mark. No drain request and no store write is made in this cycle.
    * - ``tx_pipe_busy``

@@ -156,10 +156,10 @@ Plain path
      - exists
    * - ``drain_starvation``
      - A spin loop of loads on the line of a pending store, or on another
-       line of its way. A snoop 1,000 cycles after the store is accepted
+       line of its way. A snoop 39 cycles after the store is accepted
        (``+drain_window``), while the loop still runs, must find it in the
-       line. The interface specifies no visibility bound, so the window is
-       the test's own progress limit and not a limit of the specification.
+       line, which is the bound of the interface for a store accepted into
+       an empty store buffer.
      - DR9
      - exists
    * - ``warmup_spread``
@@ -491,8 +491,11 @@ with expected values from a small model of the unit's rules in
      - Checks
      - Status
    * - ``tb_data``
-     - Per-way priority, urgent drains, loads under occupancy pressure, row
-       buffer hits, updates and clears, enable count, reset in mid-traffic.
+     - Per-way priority with reservation vectors and two drain read and
+       write ports, urgent drains, loads under pressure and loads that have
+       replayed twice, row buffer hits, updates and clears and the row kept
+       when a load and drains read together, enables and read data against
+       the testbench's own grant model, reset in mid-traffic.
      - exists
    * - ``tb_tag``
      - Hit compare, state-write priority, fill install into both copies,
@@ -502,9 +505,11 @@ with expected values from a small model of the unit's rules in
      - Merging, forwarding, same-cycle store and load, lazy drain, replay
        with a younger store, fill-response priority, snoop kill in C1, fill
        errors, drain urgency and load pressure with the replay bound, COMP_ACK
-       hold, aborts with a drain in D0, D1 and D2, transactional marks of
-       loads and stores, stores and loads in ABORTED, random traffic with
-       and without reset.
+       hold, aborts with a drain in D0, D1 and the queue, transactional marks
+       of loads and stores, stores and loads in ABORTED, random traffic with
+       and without reset. The load grant and both drain write reports are
+       compared every cycle with the testbench's own grant rule, and every
+       drain candidate must own its line on a way no reservation holds.
      - exists
    * - ``tb_miss``
      - MSHR merging, load-wait pool and overlays, write-back buffer, fills
