@@ -639,7 +639,10 @@ task automatic test_snoop_vs_queued_write();
   finish_test();
 endtask
 
-// a dirty victim chosen while a store to it waits for its way
+// A dirty victim chosen while a store to it waits for its way. The sweep goes cycle by cycle from
+// the store issued together with the miss (offset -24), because a store written before the victim
+// choice makes its line recently used, and only a write that lands between the choice and the
+// eviction leaves with the write-back.
 task automatic test_victim_vs_queued_write();
   victim_tally_t tally;
   string what;
@@ -647,9 +650,9 @@ task automatic test_victim_vs_queued_write();
   u_home.credit_hold_permille = 0;
   u_peer1.evict_permille = 0;
   /*verilator unroll_disable*/
-  for (int offset = -16; offset < 10; offset += 2) begin
+  for (int offset = -24; offset < 10; offset++) begin
     what = $sformatf("dirty victim, store offset %0d", offset);
-    victim_trial(32'(offset + 16) / 2, 1'b1, offset, VictimQueued, what, tally);
+    victim_trial(32'(offset + 24) % 48, 1'b1, offset, VictimQueued, what, tally);
   end
   report_victim_tally("victim against a queued write", tally, 1'b1);
   finish_test();
@@ -666,11 +669,11 @@ task automatic test_fill_vs_queued_entry();
   u_home.credit_hold_permille = 0;
   u_peer1.evict_permille = 0;
   /*verilator unroll_disable*/
-  for (int offset = -16; offset < 10; offset += 2) begin
+  for (int offset = -24; offset < 10; offset++) begin
     what = $sformatf("clean victim refilled, store offset %0d", offset);
-    victim_trial(32'(offset + 16) / 2 + 16, 1'b0, offset, VictimQueued, what, same_set);
+    victim_trial(32'(offset + 24) % 30, 1'b0, offset, VictimQueued, what, same_set);
     what = $sformatf("fill of another set, store offset %0d", offset);
-    victim_trial(32'(offset + 16) / 2 + 32, offset % 4 == 0, offset, FillOtherSet, what, other_set);
+    victim_trial(32'(offset + 24) % 30 + 32, offset % 4 == 0, offset, FillOtherSet, what, other_set);
   end
   report_victim_tally("fill into the way of an evicted store", same_set, 1'b1);
   report_victim_tally("fill into the same way of another set", other_set, 1'b0);
