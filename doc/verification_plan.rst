@@ -99,7 +99,9 @@ Plain path
      -
      - exists
    * - ``reset_mid_traffic``
-     - Reset with every channel busy, at many points. No response after
+     - Reset with every channel busy, at many points. In every third trial
+       the home node also probes pool lines in the last six cycles before
+       the reset, so snoops are queued and sent across it. No response after
        reset for a request before it. Traffic resumes cleanly.
      -
      - exists
@@ -438,9 +440,10 @@ at most five cycles after the cycle in which it entered C1.
      - exists
    * - ``victim_vs_queued_write``
      - A single-doubleword store to a dirty victim while loads of another
-       line of its way run, accepted from 19 cycles before to 5 cycles after
-       the fill that evicts it. The store must be in the write-back data or
-       fetch the line again, both must occur, and a peer must read it.
+       line of its way run, accepted cycle by cycle from 27 cycles before to
+       6 cycles after the fill that evicts it. The store must be in the
+       write-back data or fetch the line again, both must occur, and a peer
+       must read it.
      -
      - exists
    * - ``fill_vs_queued_entry``
