@@ -99,7 +99,9 @@ Plain path
      -
      - exists
    * - ``reset_mid_traffic``
-     - Reset with every channel busy, at many points. No response after
+     - Reset with every channel busy, at many points. In every third trial
+       the home node also probes pool lines in the last six cycles before
+       the reset, so snoops are queued and sent across it. No response after
        reset for a request before it. Traffic resumes cleanly.
      -
      - exists
@@ -156,10 +158,10 @@ Plain path
      - exists
    * - ``drain_starvation``
      - A spin loop of loads on the line of a pending store, or on another
-       line of its way. A snoop 1,000 cycles after the store is accepted
+       line of its way. A snoop 39 cycles after the store is accepted
        (``+drain_window``), while the loop still runs, must find it in the
-       line. The interface specifies no visibility bound, so the window is
-       the test's own progress limit and not a limit of the specification.
+       line, which is the bound of the interface for a store accepted into
+       an empty store buffer.
      - DR9
      - exists
    * - ``warmup_spread``
@@ -438,9 +440,10 @@ at most five cycles after the cycle in which it entered C1.
      - exists
    * - ``victim_vs_queued_write``
      - A single-doubleword store to a dirty victim while loads of another
-       line of its way run, accepted from 19 cycles before to 5 cycles after
-       the fill that evicts it. The store must be in the write-back data or
-       fetch the line again, both must occur, and a peer must read it.
+       line of its way run, accepted cycle by cycle from 27 cycles before to
+       6 cycles after the fill that evicts it. The store must be in the
+       write-back data or fetch the line again, both must occur, and a peer
+       must read it.
      -
      - exists
    * - ``fill_vs_queued_entry``
@@ -503,8 +506,11 @@ with expected values from a small model of the unit's rules in
      - Checks
      - Status
    * - ``tb_data``
-     - Per-way priority, urgent drains, loads under occupancy pressure, row
-       buffer hits, updates and clears, enable count, reset in mid-traffic.
+     - Per-way priority with reservation vectors and two drain read and
+       write ports, urgent drains, loads under pressure and loads that have
+       replayed twice, row buffer hits, updates and clears and the row kept
+       when a load and drains read together, enables and read data against
+       the testbench's own grant model, reset in mid-traffic.
      - exists
    * - ``tb_tag``
      - Hit compare, state-write priority, fill install into both copies,
@@ -514,9 +520,11 @@ with expected values from a small model of the unit's rules in
      - Merging, forwarding, same-cycle store and load, lazy drain, replay
        with a younger store, fill-response priority, snoop kill in C1, fill
        errors, drain urgency and load pressure with the replay bound, COMP_ACK
-       hold, aborts with a drain in D0, D1 and D2, transactional marks of
-       loads and stores, stores and loads in ABORTED, random traffic with
-       and without reset.
+       hold, aborts with a drain in D0, D1 and the queue, transactional marks
+       of loads and stores, stores and loads in ABORTED, random traffic with
+       and without reset. The load grant and both drain write reports are
+       compared every cycle with the testbench's own grant rule, and every
+       drain candidate must own its line on a way no reservation holds.
      - exists
    * - ``tb_miss``
      - MSHR merging, load-wait pool and overlays, write-back buffer, fills
