@@ -1,0 +1,54 @@
+[tasks]
+base
+sig
+cover
+race
+
+[options]
+base: mode bmc
+base: depth 10
+sig: mode bmc
+sig: depth 10
+cover: mode cover
+cover: depth 13
+race: mode cover
+race: depth 9
+vcd_sim on
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang fv_assert.sv fv_assume.sv fv_cover.sv
+base: read_slang --ignore-assertions --top fv_single_writer_units adl_pkg.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv fv_single_writer_units.sv
+cover: read_slang --ignore-assertions --top fv_single_writer_units adl_pkg.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv fv_single_writer_units.sv
+sig: read_slang --ignore-assertions -G SigBuild=1 --top fv_single_writer_units adl_pkg.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv fv_single_writer_units.sv
+race: read_slang --ignore-assertions -G CleanRace=1 --top fv_single_writer_units adl_pkg.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv fv_single_writer_units.sv
+prep -top fv_single_writer_units
+flatten
+abstract -state -initstates 1 -rtlilslice 15:0 w:u_tag.mesi_q
+abstract -state -initstates 1 -rtlilslice 6:0 w:u_tag.lru_q
+abstract -state -rtlilslice 1023:16 w:u_tag.mesi_q
+abstract -state -rtlilslice 511:8 w:u_tag.r_q
+abstract -state -rtlilslice 511:8 w:u_tag.w_q
+abstract -state -rtlilslice 447:7 w:u_tag.lru_q
+splitcells
+opt_clean
+
+[files]
+dv/formal/fv_assert.sv
+dv/formal/fv_assume.sv
+dv/formal/fv_cover.sv
+dv/formal/fv_single_writer_units.sv
+dv/formal/fakeram7_64x256.sv
+rtl/adl_pkg.sv
+rtl/adl_sram_1rw.sv
+rtl/adl_tag.sv
+rtl/adl_miss_mshr.sv
+rtl/adl_miss_wait.sv
+rtl/adl_miss_fill.sv
+rtl/adl_miss_victim.sv
+rtl/adl_miss_wb.sv
+rtl/adl_miss_fabric.sv
+rtl/adl_miss.sv
+rtl/adl_snoop.sv
