@@ -1007,6 +1007,11 @@ module fv_single_writer_units
         .rst_ni(rst_ni),
         .cond_i(snoop_x && rsp.data && !unique_q && wb_back_x)
     );
+
+    fv_cover c_snoop_beat (
+        .rst_ni(rst_ni),
+        .cond_i(snp_beat && snoop_beat_x)
+    );
   end else begin : gen_clean_race
     fv_cover c_clean_after_snoop (
         .rst_ni(rst_ni),

@@ -16,9 +16,13 @@ race: depth 9
 vcd_sim on
 
 [engines]
+# Yices and abc bmc3 did not finish step 2 within 90 s, and abc pdr proved
+# nothing in 14 minutes, so each task runs bitwuzla alone.
 smtbmc bitwuzla
 
 [script]
+# the units that hold and change line state, with the pipes, data array,
+# transaction controller and signature replaced by harness inputs
 read_slang fv_assert.sv fv_assume.sv fv_cover.sv
 base: read_slang --ignore-assertions --top fv_single_writer_units adl_pkg.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv fv_single_writer_units.sv
 cover: read_slang --ignore-assertions --top fv_single_writer_units adl_pkg.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv fv_single_writer_units.sv
@@ -26,6 +30,9 @@ sig: read_slang --ignore-assertions -G SigBuild=1 --top fv_single_writer_units a
 race: read_slang --ignore-assertions -G CleanRace=1 --top fv_single_writer_units adl_pkg.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv fv_single_writer_units.sv
 prep -top fv_single_writer_units
 flatten
+# Set 0 holds the watched line. Its line state and pseudo-LRU load arbitrary
+# values in the reset cycle for the warm start, and the state of every other
+# set is free in every cycle.
 abstract -state -initstates 1 -rtlilslice 15:0 w:u_tag.mesi_q
 abstract -state -initstates 1 -rtlilslice 6:0 w:u_tag.lru_q
 abstract -state -rtlilslice 1023:16 w:u_tag.mesi_q
