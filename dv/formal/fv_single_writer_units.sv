@@ -3,7 +3,7 @@ module fv_single_writer_units
 #(
     parameter bit SigBuild = 1'b0,
     parameter int unsigned HomeDepth = 2,
-    parameter bit CleanRace = 1'b0,
+    parameter bit Race = 1'b0,
     localparam adl_cfg_t Cfg = '{
         PaWidth: 44,
         Sets: 64,
@@ -856,8 +856,9 @@ module fv_single_writer_units
 
   fv_assume u_load_one (.cond_i(!(ld_miss_valid && ld_touch_valid)));
   fv_assume u_load_room (.cond_i(!ld_miss_valid || (ld_miss_room1 && ld_miss.be != '0)));
-  fv_assume u_load_tx (.cond_i(!((ld_miss_valid && ld_miss.tx) || (ld_touch_valid && ld_touch_tx)) ||
-                              tx_active));
+  fv_assume u_load_tx (
+      .cond_i(!((ld_miss_valid && ld_miss.tx) || (ld_touch_valid && ld_touch_tx)) || tx_active)
+  );
   fv_assume u_load_miss (
       .cond_i(!(ld_miss_valid && load_set_x) || (load_held & ~load_kill) == '0)
   );
@@ -943,13 +944,13 @@ module fv_single_writer_units
                  clean_ack_way == dr_write_way)))
   );
 
-  // A WR_CLEAN is sent whenever its REQ credit comes, so a snoop that takes
-  // the line first leaves it going out without ownership, which breaks
+  // A snoop that takes the line before its WR_CLEAN or WR_BACK has left
+  // leaves that message going out without ownership, which breaks
   // p_writeback_unique. The interface lets the home node drop such data, and
-  // the cover c_clean_after_snoop shows the case. The proof leaves it out: no
-  // snoop of the watched line is accepted from the cycle its clean copy is
-  // taken until the WB_ACK of its WR_CLEAN, and no clean copy of it is taken
-  // while a snoop of it is open.
+  // the race covers show both cases. The clean copy case comes early, so the
+  // proof leaves it out: no snoop of the watched line is accepted from the
+  // cycle its clean copy is taken until the WB_ACK of its WR_CLEAN, and no
+  // clean copy of it is taken while a snoop of it is open.
   logic clean_take_x;
   logic clean_open_q;
   logic snoop_open_x;
@@ -967,7 +968,7 @@ module fv_single_writer_units
     end
   end
 
-  if (!CleanRace) begin : gen_no_clean_race
+  if (!Race) begin : gen_no_clean_race
     fv_assume u_clean_snoop (
         .cond_i(!(snp_valid_i && snp_i.addr == line_q && (clean_open_q || clean_take_x)))
     );
@@ -987,7 +988,7 @@ module fv_single_writer_units
     held_m_q <= held_m != '0;
   end
 
-  if (!CleanRace) begin : gen_reach
+  if (!Race) begin : gen_reach
     fv_cover c_goes_m (
         .rst_ni(rst_ni),
         .cond_i(!warm && !first && held_m != '0 && !held_m_q)
@@ -1012,10 +1013,15 @@ module fv_single_writer_units
         .rst_ni(rst_ni),
         .cond_i(snp_beat && snoop_beat_x)
     );
-  end else begin : gen_clean_race
+  end else begin : gen_race
     fv_cover c_clean_after_snoop (
         .rst_ni(rst_ni),
         .cond_i(wb_req && req.op == ReqWrClean && req.addr == line_q && !unique_q)
+    );
+
+    fv_cover c_writeback_after_snoop (
+        .rst_ni(rst_ni),
+        .cond_i(wb_req && req.op == ReqWrBack && req.addr == line_q && !unique_q)
     );
   end
 

@@ -12,7 +12,7 @@ sig: depth 10
 cover: mode cover
 cover: depth 13
 race: mode cover
-race: depth 9
+race: depth 11
 vcd_sim on
 
 [engines]
@@ -27,7 +27,7 @@ read_slang fv_assert.sv fv_assume.sv fv_cover.sv
 base: read_slang --ignore-assertions --top fv_single_writer_units adl_pkg.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv fv_single_writer_units.sv
 cover: read_slang --ignore-assertions --top fv_single_writer_units adl_pkg.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv fv_single_writer_units.sv
 sig: read_slang --ignore-assertions -G SigBuild=1 --top fv_single_writer_units adl_pkg.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv fv_single_writer_units.sv
-race: read_slang --ignore-assertions -G CleanRace=1 --top fv_single_writer_units adl_pkg.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv fv_single_writer_units.sv
+race: read_slang --ignore-assertions -G Race=1 --top fv_single_writer_units adl_pkg.sv fakeram7_64x256.sv adl_sram_1rw.sv adl_tag.sv adl_miss_mshr.sv adl_miss_wait.sv adl_miss_fill.sv adl_miss_victim.sv adl_miss_wb.sv adl_miss_fabric.sv adl_miss.sv adl_snoop.sv fv_single_writer_units.sv
 prep -top fv_single_writer_units
 flatten
 # Set 0 holds the watched line. Its line state and pseudo-LRU load arbitrary
