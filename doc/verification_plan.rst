@@ -1121,8 +1121,14 @@ depth given.
        except a fence.
      - prove at depth 12, cover to 32
    * - ``single_writer.sby``
-     - The single-writer property at the fabric port, described below.
+     - The single-writer property at the fabric port on the whole block,
+       described below.
      - bmc to depth 12 on each build from reset or a warm set, cover to 18
+   * - ``single_writer_units.sby``
+     - The same properties on ``adl_tag``, ``adl_miss`` and ``adl_snoop``
+       with the pipes as free inputs, described below.
+     - bmc to depth 10 on each build from reset or a warm set, cover to 13,
+       race cover to 11
 
 The single-writer proof runs on the whole block in a reduced configuration
 with 4 MSHRs, 2 load-wait and 2 overlay entries, 6 store-buffer entries, 2
@@ -1193,69 +1199,285 @@ from step 4 in every run.
 
 .. list-table:: Single-writer cover points
    :header-rows: 1
-   :widths: 26 56 18
+   :widths: 24 52 12 12
 
    * - Cover point
      - Event
-     - Step
+     - Step, whole block
+     - Step, units
    * - ``c_snoop_downgrade``
      - SNP_SHARED takes an M line to S, and its SNP_RSP carries data.
      - 9
+     - 6
    * - ``c_goes_m``
      - A store turns the chosen line from E to M.
      - 10
+     - 2
    * - ``c_snoop_writeback``
      - A snoop of the line is answered with data from a WR_BACK that has no
        WB_ACK yet.
      - 13
+     - 9
+   * - ``c_snoop_beat``
+     - The data beat of an SNP_RSP of the line with data.
+     - not a cover point
+     - 11
    * - ``c_writeback_beat``
      - The data beat of a WR_BACK of the line, evicted dirty by a fill of
        another line of its set.
      - 16
+     - 12
 
-The proof is bounded to depth 12 on both builds, that is steps 0 to 11.
-It takes in a line going M and a snoop downgrade with owner data, and ends
-before the snoop that meets a write-back and the write-back's data beat.
-The aim of eight steps past the deepest cover point (depth 25) is not met,
-and the proof is not unbounded. Traces through a write-back of the line are
-longer than the proof, so the rules on its snoop data and its beat are
-checked only in simulation.
+The whole-block proof is bounded to depth 12 on both builds, that is steps
+0 to 11. It takes in a line going M and a snoop downgrade with owner data,
+and ends before the snoop that meets a write-back and the write-back's data
+beat. Eight steps past its deepest cover point would need depth 25.
+
+The unit-level proof (``single_writer_units.sby``) checks the same five
+properties, with the same monitor and home node, on ``adl_tag``,
+``adl_miss`` and ``adl_snoop`` in the same configuration. These are the
+units that hold and change line state. The load and drain pipes, the data
+array, the transaction controller and the signature are replaced by free
+inputs, limited by the rules in the table below. The inputs that no rule
+limits take any value in every cycle, which adds traces and removes none.
+They are the tag lookups of both pipes, the data grants and read data, the
+transactional loads in C1 and C2, ``fill_rsp_ready``, ``sb_mshr_wait``,
+``tx_active``, ``victim_hold`` and ``sig_hit``. The link may come up in the
+first cycle after reset, earlier than ``adl_l1`` raises it, which also only
+adds traces. Reset is held for the first cycle only, and later resets are
+free.
+
+The chosen line's set is fixed to set 0, and the script makes the
+line-state, R, W and pseudo-LRU flops of every other set free in every cycle
+(the Yosys ``abstract -state`` pass). The free flops keep every trace of the
+other sets. Set 0 stands for every set because the three units treat sets
+alike. No tool checks this, but a search of the three units for arithmetic
+on set numbers found only the one-hot set decodes of ``adl_tag``. In one
+comparison at a similar load, the run with set 0 began step 6 after 25 s
+and the run with the set left to the solver after 39 s. The line state and
+pseudo-LRU bits of set 0 are free in the reset cycle and limited in the
+first cycle after it by the warm-start rule of the whole-block proof. The
+harness and script name ``mesi_q``, ``lru_q``, ``r_q`` and ``w_q`` of
+``adl_tag`` and the tag macro instances inside it, so a change of those
+names must be carried into them.
+
+.. list-table:: Unit-level rules for the replaced units
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - Assumption
+     - Rule
+     - Source
+   * - ``u_load_miss``, ``u_load_touch``, ``u_load_one``
+     - A load misses only on a line that no valid way of its set holds,
+       unless a snoop or victim invalidate removes that way in the same
+       cycle. A hit touches a valid way that is not being removed. A miss and
+       a touch do not come in the same cycle.
+     - C1 of ``adl_pipe_load``
+   * - ``u_load_room``, ``u_load_tx``
+     - A load miss comes only while ``ld_miss_room1`` is high and has byte
+       enables set. A transactional miss or touch comes only while
+       ``tx_active`` is high.
+     - Pipe and miss unit
+   * - ``u_drain_miss``, ``u_drain_upgrade``
+     - A drain miss names a line that no valid way holds, or it is an upgrade
+       naming the way that holds the line in S.
+     - D1 of ``adl_pipe_drain``
+   * - ``u_drain_clean``
+     - A clean copy is asked for by a transactional drain whose way holds the
+       line in M with W clear.
+     - Clean copies
+   * - ``u_drain_free``, ``u_drain_one``, ``u_drain_tx``
+     - A drain miss or clean copy does not come while ``dr_clean_busy`` is
+       high, in an abort cycle, or for a way that a snoop update or victim
+       invalidate hits in that cycle. The two do not come together, and a
+       transactional one comes only while ``tx_active`` is high.
+     - D1 of ``adl_pipe_drain``
+   * - ``u_write_owned``, ``u_write_alone``
+     - A row write takes a way held E or M, never an M way with W clear for
+       a transactional store, and never in an abort cycle or in a cycle in
+       which a snoop update, victim invalidate or clean acknowledge hits that
+       way. ``dr_d2_valid`` is the write, and ``dr_d2_line`` is the line that
+       the way holds.
+     - D2 of ``adl_pipe_drain``
+   * - ``u_tx_edges``
+     - At most one of ``tx_abort``, ``tx_commit`` and ``tx_gang_clear`` is
+       high in a cycle.
+     - Transaction control
+   * - ``u_clean_snoop``, ``u_snoop_clean``
+     - No snoop of the chosen line is accepted from the cycle its clean copy
+       is taken until the WB_ACK of its WR_CLEAN or the next reset, and no
+       clean copy of it is asked for while a snoop of it is open.
+     - Known issue below
+
+The sources are sections of `Unit interfaces <unit_interfaces.rst>`__ and
+the stage logic of the pipes as read. No task checks these rules as
+assertions on the pipes. The whole-block proof runs the real pipes with
+these units, to its own depth. The unit-level cover task runs in the
+environment of its proof with no further narrowing, so every trace it finds
+is a trace of the proof.
+
+A snoop of a line that is absent but has an unacknowledged write-back entry
+is answered with data from the entry, and a snoop of a present line with a
+clean copy pending is answered from the line, as the Snoops section of
+`Interface <interface.rst>`__ prescribes. Neither cancels the entry. When
+the entry's WR_CLEAN or WR_BACK has not left by then, it leaves after
+ownership has passed to the home node, and ``p_writeback_unique`` fails,
+as does ``p_wb_beat_owner`` for its beat. The home-node guarantees of the
+same chapter let the home node drop the data of a write-back from a block
+that is no longer the owner, so the fabric contract holds, but the
+single-writer rule here and the simulation checker ``a_single_writer_wb``
+do not allow it. The whole-block proof is too short to reach either case.
+Both are known issues until either ``adl_miss`` stops sending such a
+message or the rule allows it. The ``race`` task runs without the rules
+``u_clean_snoop`` and ``u_snoop_clean`` and shows both cases.
+
+.. list-table:: Write-backs sent after a snoop took the line
+   :header-rows: 1
+   :widths: 20 62 18
+
+   * - Cover point
+     - Trace
+     - Step
+   * - ``c_clean_after_snoop``
+     - The line starts E and a drain write at step 2 makes it M. The clean
+       copy is taken in the cycle in which a snoop of the line is accepted
+       (step 3), the SNP_RSP leaves with data at step 6, and the WR_CLEAN,
+       held back by REQ credits, at step 7. The unit-level bmc found this
+       case at step 7 before the two rules were added.
+     - 7
+   * - ``c_writeback_after_snoop``
+     - The line starts E and a drain write at step 5 makes it M. It is
+       evicted at step 6 into a write-back entry, a snoop of the line is
+       accepted in the same cycle, misses the tag and is answered with data
+       from the entry at step 9, and the WR_BACK, held back by REQ credits,
+       leaves at step 10. A depth-12 run of the unit-level ``base`` task (the
+       fault run for ``p_snoop_beat_owner`` below, whose fault does not touch
+       this rule) found this case at step 10.
+     - 10
+
+The proof tasks assume the two rules, because the clean-copy case comes
+early enough to end the proof at step 7. This also leaves snoop data of the
+line during a clean copy unchecked. The dirty-victim case needs step 10, so
+the proof tasks at depth 10 do not reach it and no rule removes it. A deeper
+bound fails there until the issue is settled.
+
+The unit-level proof is bounded to depth 10 on both builds, that is steps 0
+to 9. It takes in the line going M, a snoop downgrade with data, the snoop
+that meets a WR_BACK before its WB_ACK and the data beat of a WR_CLEAN
+(step 8, from the fault run below). It ends before the first snoop data beat
+of the line at step 11 and the WR_BACK data beat at step 12, so
+``p_snoop_beat_owner`` is not exercised by it, and the WR_BACK beat is
+checked only in simulation. Whether the whole-block proof meets a snoop
+data beat of the line by step 11 was not checked. Eight steps past the
+deepest cover point would need depth 21. The aim is not met by either
+proof, and neither is unbounded.
+
+.. list-table:: Single-writer faults, deliberate test faults applied to scratch copies only
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Property
+     - One-line fault
+     - Unit-level ``base`` bmc
+   * - ``p_held_unique``
+     - ``adl_tag``, the snoop update never lowers the line state
+       (``1'b0 &&`` added to its condition)
+     - fails at step 7
+   * - ``p_writeback_unique``
+     - ``adl_miss_wb``, a clean copy keeps its line with the lowest tag bit
+       inverted
+     - fails at step 3
+   * - ``p_snoop_data_owner``
+     - ``adl_snoop``, a line in S is answered with data
+       (``s1_line_data = s1_mesi != MesiI``)
+     - fails at step 6
+   * - ``p_wb_beat_owner``
+     - harness, a write-back records the inverse of the flag as its owner
+     - fails at step 8
+   * - ``p_snoop_beat_owner``
+     - harness, a snoop answered with data records the inverse of its
+       owner
+     - passes at depth 10, fails at step 11 at depth 12 (see below)
+
+The beat rules take their owner from the record of their message, and an RTL
+fault that sends a message without ownership breaks the message's rule in
+the same step or earlier, so the faults for the two beat rules are in the
+harness. Each fault was run with the unit-level ``base`` task. The first
+snoop data beat of the line comes at step 11, so the ``p_snoop_beat_owner``
+fault was also run at depth 12. There ``p_writeback_unique`` fails first, at
+step 10, by the dirty-victim case above, so a second copy with that fault
+and with ``p_writeback_unique`` and ``p_wb_beat_owner`` removed was run, and
+``p_snoop_beat_owner`` failed at step 11.
 
 .. list-table:: Single-writer task times (``make formal``, bitwuzla)
    :header-rows: 1
-   :widths: 16 40 18 26
+   :widths: 22 36 18 24
 
    * - Task
      - Result
      - Time
      - Machine load
-   * - ``base``
+   * - ``single_writer.base``
      - passed, bounded to depth 12
      - 374 s (346 s CPU)
      - 9.7 (8.6 to 11.7)
-   * - ``sig``
+   * - ``single_writer.sig``
      - passed, bounded to depth 12
      - 354 s (336 s CPU)
      - 11.3 (9.4 to 12.0)
-   * - ``cover``
+   * - ``single_writer.cover``
      - every point reached by step 16
      - 406 s (377 s CPU)
      - 10.6 (8.6 to 13.5)
+   * - ``single_writer_units.base``
+     - passed, bounded to depth 10
+     - 763 s (680 s CPU)
+     - 10.9 (8.8 to 12.6)
+   * - ``single_writer_units.sig``
+     - passed, bounded to depth 10
+     - 762 s (713 s CPU)
+     - 12.4 (9.6 to 14.5)
+   * - ``single_writer_units.cover``
+     - every point reached by step 12
+     - 87 s (84 s CPU)
+     - 13.3 (12.6 to 13.8)
+   * - ``single_writer_units.race``
+     - both race covers reached, by step 10
+     - 162 s (158 s CPU)
+     - 12.7 (12.2 to 13.4)
 
-Each task was run with the sby command that ``make formal`` uses, beside
-one other task of this proof. The time is the elapsed time that sby
-reported, with the CPU time, which ``make formal`` prints, in brackets. The
-load is the one-minute load average of the eight-core machine, mean and
-range over samples taken every 30 seconds during the run, with other work
-on the machine. Step 11 takes most of each proof task.
+The whole-block rows were measured beside one other task of their proof,
+before the unit-level tasks were added. The unit-level rows come from
+``make formal NPROC=1``, with a fault run beside the ``base`` task and the
+first four minutes of the ``sig`` task.
+The time is the elapsed time that sby reported, with the CPU time, which
+``make formal`` prints, in brackets. The load is the one-minute load average
+of the eight-core machine, mean and range over samples taken every 30
+seconds during the run, with other work on the machine. The last step takes
+most of each proof task. The four unit-level tasks add 1,635 s of CPU time.
 
-The engines were compared on the RTL before the set-indexed line-state
-ports. Yices and abc ``bmc3`` spent more than two and four minutes on step
-4, where the pipes first see the warm set, and boolector more than six
-minutes on step 9, so each task runs bitwuzla alone. A depth-26 run of the
-adl-base task with bitwuzla finished step 11 after 5 minutes 50 seconds and
-was stopped two minutes into step 12, at a load of about 13. Abc ``pdr``,
-tried for an unbounded result, was stopped after three minutes at frame 9.
+The engines were compared on the whole block before the set-indexed
+line-state ports. Yices and abc ``bmc3`` spent more than two and four
+minutes on step 4, where the pipes first see the warm set, and boolector
+more than six minutes on step 9, so each task runs bitwuzla alone. A
+depth-26 run of the adl-base task with bitwuzla finished step 11 after 5
+minutes 50 seconds and was stopped two minutes into step 12, at a load of
+about 13. Abc ``pdr``, tried for an unbounded result, was stopped after three
+minutes at frame 9.
+
+On the unit-level harness the time of each bitwuzla step grows quickly.
+Steps 7, 8 and 9 took 73 s, 104 s and 376 s in one run of the adl-base task
+and 79 s, 165 s and 370 s in one run of the adl-sig task, so depth 21 is out
+of reach. With the
+set left to the solver, yices had not finished step 2 after three minutes
+and abc ``bmc3`` had not finished frame 2 after two, and ``bmc3`` with set 0
+had not finished frame 2 after 90 seconds. K-induction at depth 6 with set
+0 fails from a state that no run reaches (the line held M in several ways),
+and the invariants that would tie the MSHRs, write-back entries and snoop
+queue to the monitor have not been written. Abc ``pdr`` with set 0 was
+stopped after 14 minutes at frame 9 with none of the five properties
+proved.
 
 The same rules are concurrent assertions (``a_single_writer_held``,
 ``a_single_writer_wb``, ``a_single_writer_snoop`` and
