@@ -1469,15 +1469,15 @@ minutes at frame 9.
 On the unit-level harness the time of each bitwuzla step grows quickly.
 Steps 7, 8 and 9 took 73 s, 104 s and 376 s in one run of the adl-base task
 and 79 s, 165 s and 370 s in one run of the adl-sig task, so depth 21 is out
-of reach. With the
-set left to the solver, yices had not finished step 2 after three minutes
-and abc ``bmc3`` had not finished frame 2 after two, and ``bmc3`` with set 0
-had not finished frame 2 after 90 seconds. K-induction at depth 6 with set
-0 fails from a state that no run reaches (the line held M in several ways),
-and the invariants that would tie the MSHRs, write-back entries and snoop
-queue to the monitor have not been written. Abc ``pdr`` with set 0 was
-stopped after 14 minutes at frame 9 with none of the five properties
-proved.
+of reach. Boolector, with set 0, took 67 s for step 4 and had not finished
+step 5 after four minutes. With the set left to the solver, yices had not
+finished step 2 after three minutes and abc ``bmc3`` had not finished frame
+2 after two, and ``bmc3`` with set 0 had not finished frame 2 after 90
+seconds. K-induction at depth 6 with set 0 fails from a state that no run
+reaches (the line held M in several ways), and the invariants that would
+tie the MSHRs, write-back entries and snoop queue to the monitor have not
+been written. Abc ``pdr`` with set 0 was stopped after 14 minutes at frame
+9 with none of the five properties proved.
 
 The same rules are concurrent assertions (``a_single_writer_held``,
 ``a_single_writer_wb``, ``a_single_writer_snoop`` and

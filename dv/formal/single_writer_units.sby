@@ -16,8 +16,8 @@ race: depth 11
 vcd_sim on
 
 [engines]
-# Yices and abc bmc3 did not finish step 2 within 90 s, and abc pdr proved
-# nothing in 14 minutes, so each task runs bitwuzla alone.
+# Boolector, yices and abc bmc3 were slower from the first steps, and abc pdr
+# proved nothing in 14 minutes, so each task runs bitwuzla alone.
 smtbmc bitwuzla
 
 [script]
