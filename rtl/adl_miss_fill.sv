@@ -175,6 +175,14 @@ module adl_miss_fill
   logic          [    FillNum-1:0]               fb_installed_q;
   logic          [    FillNum-1:0]               fb_acked_q;
 
+  // next state of the fields that decide victim_set and the tag write
+  logic          [    FillNum-1:0]               valid_d;
+  logic          [    FillNum-1:0]               error_d;
+  logic          [    FillNum-1:0]               chosen_d;
+  logic          [    FillNum-1:0]               rows_done_d;
+  logic          [    FillNum-1:0][SetWidth-1:0] set_d;
+  logic          [    FillNum-1:0][ FillNum-1:0] older_d;
+
   // victim engine
   victim_phase_e                                 phase_q;
   logic          [RowSelWidth-1:0]               row_q;
@@ -225,27 +233,28 @@ module adl_miss_fill
     end
   end
 
-  // The set leaves from a flop and the busy ways answer it one cycle later, so they
-  // describe the set of two cycles ago. While a snoop reads a line, nothing acts on
-  // them until that set has held.
+  // The set leaves from a flop, loaded from the next state of the fill buffers. The busy
+  // ways answer the set of the previous cycle, so while a snoop reads a line nothing
+  // acts on them until that set holds.
   logic [SetWidth-1:0] focus_set;
+  logic [SetWidth-1:0] focus_d;
   logic [SetWidth-1:0] victim_set_q;
   logic [SetWidth-1:0] busy_set_q;
-  logic                choose_fresh;
+  logic                busy_fresh;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_set_q <= '0;
       busy_set_q   <= '0;
     end else begin
-      victim_set_q <= focus_set;
-      busy_set_q   <= victim_set_q;
+      victim_set_q <= focus_d;
+      busy_set_q   <= victim_set_o;
     end
   end
 
   assign victim_set_o = victim_set_q;
-  assign choose_fresh = busy_set_q == choose_set || !victim_busy_any_i;
-  assign choose_busy  = victim_busy_ways_i;
+  assign busy_fresh = busy_set_q == victim_set_o || !victim_busy_any_i;
+  assign choose_busy = (victim_set_o == choose_set) ? victim_busy_ways_i : '0;
 
   // a way whose line has an unacknowledged clean copy is not a victim, because a second
   // write-back entry of the line and a clean acknowledge to a new line must not happen
@@ -276,7 +285,7 @@ module adl_miss_fill
       .capacity_o (choose_capacity)
   );
 
-  assign choose_do = choose_any && choose_found && !victim_hold_i && choose_fresh;
+  assign choose_do = choose_any && choose_found && !victim_hold_i && busy_fresh;
 
   logic                rsv_valid_q;
   logic [ MshrIdW-1:0] rsv_id_q;
@@ -325,6 +334,29 @@ module adl_miss_fill
   assign fill_data_wdata_o = port_wdata_q;
   assign fill_resv_ways_o  = port_ways_q;
 
+  // tag engine: read the set, then write the tag once the rows are in
+  logic [ FillNum-1:0] tag_mask;
+  logic [ FillIdW-1:0] tag_fb;
+  logic                tag_any;
+  logic                tag_error;
+  logic [ MshrIdW-1:0] tag_mshr;
+  logic [SetWidth-1:0] tag_set;
+  logic [WayWidth-1:0] tag_way;
+  logic                install;
+  logic                error_drop;
+  logic                error_decide;
+
+  assign tag_mask = fb_valid_q & ~fb_installed_q;
+  assign tag_any = |tag_mask;
+  assign tag_fb = oldest_fill(tag_mask, fb_older_q);
+  assign tag_error = fb_error_q[tag_fb];
+  assign tag_mshr = fb_mshr_q[tag_fb];
+  assign tag_set = fb_set_q[tag_fb];
+  assign tag_way = fb_way_q[tag_fb];
+
+  assign fill_tag_rd_req_o = tag_any && !tag_error && !fb_tag_read_q[tag_fb];
+  assign fill_tag_rd_set_o = tag_set;
+
   // victim engine: hold the way, judge the line, evict, copy a dirty victim, write the rows
   logic            [      FillNum-1:0]              victim_mask;
   logic            [      FillIdW-1:0]              victim_fb;
@@ -336,7 +368,7 @@ module adl_miss_fill
   logic                                             victim_upgrade;
   adl_line_state_t                                  victim_state;
   logic                                             victim_busy;
-  logic                                             victim_fresh;
+  logic                                             evict_active;
   logic            [      NumWays-1:0]              victim_others;
   logic            [      NumWays-1:0]              victim_copy;
   logic            [  RowsPerLine-1:0][RowBits-1:0] victim_rows;
@@ -345,7 +377,8 @@ module adl_miss_fill
   logic                                             evict_rechoose;
   logic                                             evict_dirty;
   logic                                             evict_need_tag;
-  logic                                             evict_ok;
+  logic                                             tag_ok;
+  logic                                             evict_go;
   logic                                             write_ok;
   logic                                             eng_granted;
   logic                                             eng_issue;
@@ -369,7 +402,6 @@ module adl_miss_fill
   assign victim_upgrade = mshr_upgrade_i[victim_mshr];
   assign victim_state   = fill_state_i[victim_fb][victim_way];
   assign victim_busy    = victim_busy_ways_i[victim_way];
-  assign victim_fresh   = busy_set_q == victim_set || !victim_busy_any_i;
   assign victim_line    = {fill_tag_rd_tags_i[victim_way], victim_set};
   assign victim_rows    = fb_data_q[victim_fb];
   assign focus_set      = victim_any ? victim_set : choose_set;
@@ -402,19 +434,24 @@ module adl_miss_fill
   // which depend on the drain write an eviction cancels, so waiting here would close
   // a loop. Such a victim holds neither W nor, in adl-base, R, or it is given up here.
   always_comb begin
+    evict_active = victim_ready && (phase_q inside {VictimEvict, VictimJudge});
     evict_valid = victim_state.mesi != MesiI;
-    evict_rechoose = !victim_upgrade &&
+    evict_rechoose = evict_active && !victim_upgrade &&
                      (victim_others[victim_way] || victim_copy[victim_way] || victim_state.w ||
                       (victim_state.r && !Cfg.SigEnable));
     evict_dirty = !victim_upgrade && (victim_state.mesi == MesiM);
     evict_need_tag = evict_dirty || (!victim_upgrade && evict_valid && victim_state.r);
-    write_ok = !victim_busy && victim_fresh;
+    write_ok = !victim_busy && busy_fresh;
     // A snoop of the dirty line in S1 would send its SNP_RSP a cycle before the WR_BACK
     // can leave, so the eviction waits for it. A snoop in the invalidation cycle
     // answers a cycle after the WR_BACK can leave.
-    evict_ok = !evict_rechoose && write_ok && (!evict_need_tag || fb_tag_read_q[victim_fb]) &&
-               !(evict_dirty && snp_miss_valid_i && (snp_miss_line_i == victim_line)) &&
-               (!evict_dirty || (wb_free_avail_i && (phase_q != VictimJudge || wants_q)));
+    // the hold may start in the cycle the set's tags are read, the judgement needs them
+    tag_ok = fb_tag_read_q[victim_fb] ||
+             (phase_q == VictimEvict && fill_tag_rd_req_o && fill_tag_rd_gnt_i && tag_fb == victim_fb);
+    evict_go       = evict_active && !evict_rechoose && !victim_busy && busy_fresh &&
+                     (!evict_need_tag || tag_ok) &&
+                     !(evict_dirty && snp_miss_valid_i && (snp_miss_line_i == victim_line)) &&
+                     (!evict_dirty || wb_free_avail_i);
   end
 
   assign eng_granted = port_gnt && !port_copy_q;
@@ -432,9 +469,10 @@ module adl_miss_fill
     unique case (phase_q)
       VictimEvict: begin
         if (victim_ready) begin
-          if (victim_upgrade || (!evict_valid && !evict_rechoose)) begin
-            // nothing to evict: write the rows at once
-            if (victim_upgrade ? write_ok : evict_ok) begin
+          if (victim_upgrade || (!evict_rechoose && (victim_state.mesi inside {MesiI, MesiS}))) begin
+            // An S line cannot turn dirty or take W, so it is invalidated without the
+            // judging cycle, and an invalid way needs no invalidation.
+            if (victim_upgrade ? write_ok : evict_go) begin
               eng_go    = !victim_upgrade;
               eng_issue = 1'b1;
               eng_we    = 1'b1;
@@ -444,7 +482,7 @@ module adl_miss_fill
             end
           end else if (evict_rechoose) begin
             eng_give_up = 1'b1;
-          end else if (evict_ok) begin
+          end else if (evict_go) begin
             eng_hold  = 1'b1;
             eng_issue = 1'b1;
             eng_row   = '0;
@@ -454,11 +492,9 @@ module adl_miss_fill
       end
       VictimJudge: begin
         phase_d = VictimEvict;
-        if (!victim_ready) begin
-          phase_d = VictimEvict;
-        end else if (evict_rechoose) begin
+        if (evict_rechoose) begin
           eng_give_up = 1'b1;
-        end else if (evict_ok) begin
+        end else if (evict_go) begin
           eng_go    = 1'b1;
           eng_issue = 1'b1;
           eng_we    = !evict_dirty;
@@ -567,35 +603,13 @@ module adl_miss_fill
     port_wdata_q <= port_wdata_d;
   end
 
-  // tag engine: read the set, then write the tag once the rows are in
-  logic [ FillNum-1:0] tag_mask;
-  logic [ FillIdW-1:0] tag_fb;
-  logic                tag_any;
-  logic                tag_error;
-  logic [ MshrIdW-1:0] tag_mshr;
-  logic [SetWidth-1:0] tag_set;
-  logic [WayWidth-1:0] tag_way;
-  logic                install;
-  logic                error_drop;
-  logic                error_decide;
-
-  assign tag_mask = fb_valid_q & ~fb_installed_q;
-  assign tag_any = |tag_mask;
-  assign tag_fb = oldest_fill(tag_mask, fb_older_q);
-  assign tag_error = fb_error_q[tag_fb];
-  assign tag_mshr = fb_mshr_q[tag_fb];
-  assign tag_set = fb_set_q[tag_fb];
-  assign tag_way = fb_way_q[tag_fb];
-
-  assign fill_tag_rd_req_o = tag_any && !tag_error && !fb_tag_read_q[tag_fb];
-  assign fill_tag_rd_set_o = tag_set;
 
   // eviction, registered from the judging cycle
   logic                     inval_valid_q;
   logic [     SetWidth-1:0] inval_set_q;
   logic [     WayWidth-1:0] inval_way_q;
-  logic                     inval_error_q;
-  logic [      FillIdW-1:0] inval_fb_q;
+  logic                     error_inval;
+  logic                     evicting_q;
   logic                     alloc_q;
   logic [LineAddrWidth-1:0] alloc_line_q;
   logic                     alloc_clean_q;
@@ -616,14 +630,14 @@ module adl_miss_fill
   assign wb_row_idx_o         = capture_idx_q;
   assign wb_row_sel_o         = capture_row_q;
 
-  // The last free write-back entry is kept from a clean copy while a dirty victim is
-  // judged and allocated. The flag leaves from a flop set by the cycle before, so a
-  // victim found dirty only at its judgement waits for the next round.
+  // The last free write-back entry is kept from a clean copy while a victim is judged
+  // and while a dirty one is allocated. The flag leaves from a flop set in the cycle
+  // before, when whether the victim is dirty is not yet known.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wants_q <= 1'b0;
     end else begin
-      wants_q <= (eng_hold && evict_dirty) || (eng_go && evict_dirty);
+      wants_q <= eng_hold || (eng_go && evict_dirty);
     end
   end
 
@@ -641,8 +655,8 @@ module adl_miss_fill
       inval_valid_q <= 1'b0;
       inval_set_q   <= '0;
       inval_way_q   <= '0;
-      inval_error_q <= 1'b0;
-      inval_fb_q    <= '0;
+      error_inval   <= 1'b0;
+      evicting_q    <= 1'b0;
       alloc_q       <= 1'b0;
       alloc_line_q  <= '0;
       alloc_clean_q <= 1'b0;
@@ -657,13 +671,13 @@ module adl_miss_fill
       capture_q <= port_gnt && port_capture_q && (!port_copy_q || copy_live);
       capture_idx_q <= port_copy_q ? port_copy_idx_q : alloc_q ? wb_alloc_idx_i : wb_idx_q;
       capture_row_q <= port_row_q[RowSelWidth-1:0];
-      capacity_q <= choose_any && !choose_found && choose_capacity && !victim_hold_i &&
-                    !tx_abort_i && choose_fresh;
+      capacity_q <= choose_any && !choose_found && choose_capacity && !victim_hold_i && !tx_abort_i &&
+                    busy_fresh;
       inval_valid_q <= (eng_go && evict_valid) || error_decide;
       inval_set_q <= eng_go ? victim_set : tag_set;
       inval_way_q <= eng_go ? victim_way : tag_way;
-      inval_error_q <= error_decide;
-      inval_fb_q <= tag_fb;
+      error_inval <= error_decide;
+      evicting_q <= eng_go;
       alloc_q <= eng_go && evict_dirty;
       if (eng_go) begin
         alloc_line_q  <= victim_line;
@@ -682,6 +696,7 @@ module adl_miss_fill
   logic [TagWidth-1:0] tw_tag_q;
   adl_mesi_e       tw_state_q;
   logic            tw_r_q;
+  logic            tw_r;
   logic            done_install;
 
   assign done_install = tw_req_q && fill_tag_wr_gnt_i;
@@ -696,16 +711,18 @@ module adl_miss_fill
       tw_r_q     <= 1'b0;
     end else begin
       tw_req_q   <= tw_req_q ? !fill_tag_wr_gnt_i :
-                               tag_any && !tag_error && fb_tag_read_q[tag_fb] && fb_rows_done_q[tag_fb];
+                               tag_any && !tag_error && fb_tag_read_q[tag_fb] && rows_done_d[tag_fb];
       tw_set_q   <= tag_set;
       tw_way_q   <= tag_way;
       tw_tag_q   <= line_tag(mshr_line_i[tag_mshr]);
       tw_state_q <= fb_state_q[tag_fb];
-      tw_r_q     <= !tx_abort_i &&
-                    (mshr_txld_now_i[tag_mshr] ||
-                     ((fill_state_i[tag_fb][tag_way].mesi != MesiI) && fill_state_i[tag_fb][tag_way].r));
+      tw_r_q     <= tw_r;
     end
   end
+
+  // a way left invalid by its victim has R clear
+  assign tw_r                = !tx_abort_i &&
+                               (mshr_txld_now_i[tag_mshr] || fill_state_i[tag_fb][tag_way].r);
 
   assign fill_tag_wr_req_o   = tw_req_q;
   assign fill_tag_wr_set_o   = tw_set_q;
@@ -718,9 +735,10 @@ module adl_miss_fill
   // block for the line. It shares the registered invalidate port with the victim engine.
   assign error_drop = tag_any && tag_error && mshr_upgrade_i[tag_mshr] &&
                       (fill_state_i[tag_fb][tag_way].mesi != MesiI);
-  assign error_decide = error_drop && !eng_go;
+  assign error_decide = error_drop && !eng_go && !error_inval;
 
-  assign install = (tag_any && tag_error && (!error_drop || error_decide)) || done_install;
+  // an errored fill completes in the cycle its S copy is dropped
+  assign install = (tag_any && tag_error && (!error_drop || error_inval)) || done_install;
 
   // A mark taken after the R bit of the tag write was registered, by a load that joins
   // in the write cycle or touches the S copy just before it, or R set on a victim in its
@@ -736,9 +754,9 @@ module adl_miss_fill
     r_lost = done_install && !tw_r_q && (fill_state_i[tag_fb][tag_way].mesi != MesiI) &&
              fill_state_i[tag_fb][tag_way].r;
     r_lost |= install_q && !install_r_q && mshr_txld_now_i[install_mshr_q];
-    r_lost |= inval_valid_q && !inval_error_q && !Cfg.SigEnable &&
+    r_lost |= inval_valid_q && !error_inval && !Cfg.SigEnable &&
               fill_state_i[victim_fb][victim_way].r;
-    r_lost |= inval_valid_q && !inval_error_q && Cfg.SigEnable && !insert_q &&
+    r_lost |= inval_valid_q && !error_inval && Cfg.SigEnable && !insert_q &&
               fill_state_i[victim_fb][victim_way].r;
   end
 
@@ -829,8 +847,7 @@ module adl_miss_fill
   // where the commit wins as it does over a capacity eviction.
   logic error_read_set;
 
-  assign error_read_set = inval_error_q && fill_state_i[inval_fb_q][inval_way_q].r &&
-                          !victim_hold_i;
+  assign error_read_set = error_inval && fill_state_i[tag_fb][tag_way].r && !victim_hold_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -866,7 +883,46 @@ module adl_miss_fill
     end
   end
 
-  // fill buffer control
+  // fill buffer control, with the fields that decide the next victim_set computed ahead
+  logic [FillNum-1:0] focus_victims;
+  logic [FillNum-1:0] focus_choices;
+
+  always_comb begin
+    valid_d     = fb_valid_q;
+    error_d     = fb_error_q;
+    chosen_d    = fb_chosen_q;
+    rows_done_d = fb_rows_done_q;
+    set_d       = fb_set_q;
+    older_d     = fb_older_q;
+    if (choose_do) begin
+      chosen_d[choose_fb] = 1'b1;
+    end
+    if (eng_give_up) begin
+      chosen_d[victim_fb] = 1'b0;
+    end
+    if (eng_rows_end) begin
+      rows_done_d[victim_fb] = 1'b1;
+    end
+    if (free_valid_o) begin
+      valid_d[free_fb] = 1'b0;
+    end
+    if (fill_valid_i) begin
+      valid_d[arrive_fb]     = 1'b1;
+      error_d[arrive_fb]     = fill_i.error;
+      chosen_d[arrive_fb]    = mshr_upgrade_i[arrive_mshr] && !fill_i.error;
+      rows_done_d[arrive_fb] = fill_i.error;
+      set_d[arrive_fb]       = line_set(mshr_line_i[arrive_mshr]);
+      for (int f = 0; f < FillNum; f++) begin
+        older_d[f][arrive_fb] = fb_valid_q[f] && (FillIdW'(f) != arrive_fb);
+        older_d[arrive_fb][f] = 1'b0;
+      end
+    end
+    focus_victims = valid_d & ~rows_done_d;
+    focus_choices = valid_d & ~error_d & ~chosen_d & ~rows_done_d;
+    focus_d = |focus_victims ? set_d[oldest_fill(focus_victims, older_d)] :
+                               set_d[oldest_fill(focus_choices, older_d)];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fb_valid_q     <= '0;
@@ -883,18 +939,19 @@ module adl_miss_fill
       fb_installed_q <= '0;
       fb_acked_q     <= '0;
     end else begin
+      fb_valid_q     <= valid_d;
+      fb_error_q     <= error_d;
+      fb_chosen_q    <= chosen_d;
+      fb_rows_done_q <= rows_done_d;
+      fb_set_q       <= set_d;
+      fb_older_q     <= older_d;
       if (choose_do) begin
-        fb_chosen_q[choose_fb] <= 1'b1;
-        fb_way_q[choose_fb]    <= choose_way;
+        fb_way_q[choose_fb] <= choose_way;
       end
-      if (eng_give_up) begin
-        fb_chosen_q[victim_fb] <= 1'b0;
-      end
-      if (eng_go) begin
+      // the way counts as evicted once its invalidation is out, so drains and clean
+      // copies are turned away from it until then
+      if (evicting_q) begin
         fb_evicted_q[victim_fb] <= 1'b1;
-      end
-      if (eng_rows_end) begin
-        fb_rows_done_q[victim_fb] <= 1'b1;
       end
       if (fill_tag_rd_req_o && fill_tag_rd_gnt_i) begin
         fb_tag_read_q[tag_fb] <= 1'b1;
@@ -905,26 +962,14 @@ module adl_miss_fill
       if (ack_now) begin
         fb_acked_q[ack_fb] <= 1'b1;
       end
-      if (free_valid_o) begin
-        fb_valid_q[free_fb] <= 1'b0;
-      end
       if (fill_valid_i) begin
-        fb_valid_q[arrive_fb]     <= 1'b1;
         fb_mshr_q[arrive_fb]      <= arrive_mshr;
         fb_state_q[arrive_fb]     <= fill_i.state;
-        fb_error_q[arrive_fb]     <= fill_i.error;
-        fb_set_q[arrive_fb]       <= line_set(mshr_line_i[arrive_mshr]);
-        fb_chosen_q[arrive_fb]    <= mshr_upgrade_i[arrive_mshr] && !fill_i.error;
         fb_way_q[arrive_fb]       <= mshr_rsv_way_i[arrive_mshr];
         fb_evicted_q[arrive_fb]   <= mshr_upgrade_i[arrive_mshr];
-        fb_rows_done_q[arrive_fb] <= fill_i.error;
         fb_tag_read_q[arrive_fb]  <= 1'b0;
         fb_installed_q[arrive_fb] <= 1'b0;
         fb_acked_q[arrive_fb]     <= 1'b0;
-        for (int f = 0; f < FillNum; f++) begin
-          fb_older_q[f][arrive_fb] <= fb_valid_q[f] && (FillIdW'(f) != arrive_fb);
-          fb_older_q[arrive_fb][f] <= 1'b0;
-        end
       end
     end
   end
@@ -1014,7 +1059,7 @@ module adl_miss_fill
       fresh_past_q <= 1'b1;
     end else begin
       busy_past_q  <= victim_busy_ways_i;
-      fresh_past_q <= victim_fresh;
+      fresh_past_q <= busy_fresh;
     end
   end
 
@@ -1037,24 +1082,30 @@ module adl_miss_fill
     (mshr_rsv_valid_i[victim_mshr] && (mshr_rsv_way_i[victim_mshr] == victim_way)) ||
     (rsv_valid_q && (rsv_id_q == victim_mshr) && (rsv_way_q == victim_way)));
 
+  a_victim_set_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_set_o == focus_set);
+
   a_resv_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_resv_ways_o == (fill_data_req_o ? NumWays'(1) << fill_data_way_o : '0));
 
-  // the way is held from the judging cycle through the invalidation
+  // the way of an exclusive victim is held from the judging cycle through the invalidation
   logic [NumWays-1:0] resv_past_q;
+  logic               judged_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resv_past_q <= '0;
+      judged_q    <= 1'b0;
     end else begin
       resv_past_q <= fill_resv_ways_o;
+      judged_q    <= eng_go && (phase_q == VictimJudge);
     end
   end
 
   a_victim_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    victim_inval_valid_o && !inval_error_q |->
+    victim_inval_valid_o && !error_inval && judged_q |->
     fill_resv_ways_o[victim_inval_way_o] && resv_past_q[victim_inval_way_o] &&
     fill_data_row_o[DataMacroAddrWidth-1:RowSelWidth] == victim_inval_set_o);
 
@@ -1120,7 +1171,7 @@ module adl_miss_fill
 
   c_error_read_set_held :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    inval_error_q && fill_state_i[inval_fb_q][inval_way_q].r && victim_hold_i);
+    error_inval && fill_state_i[tag_fb][tag_way].r && victim_hold_i);
 
   c_rechoose_copy :
   cover property (@(posedge clk_i) disable iff (!rst_ni) eng_give_up && victim_copy[victim_way]);

@@ -400,9 +400,9 @@ module adl_snoop
   // line reads from the data array, one entry at a time, four rows each
   // The read of the next cycle is chosen here and registered, so the way and row leave
   // from flops and the other units can reserve the way from them.
-  entry_mask_t                   line_done;
-  entry_mask_t                   line_next;
   entry_mask_t                   line_pick;
+  entry_mask_t                   line_next;
+  entry_mask_t                   line_oldest;
   entry_idx_t                    line_entry;
   logic                          line_last;
   logic                          rd_req_d;
@@ -420,21 +420,20 @@ module adl_snoop
   entry_idx_t                    ret_entry_q;
   logic        [RowSelWidth-1:0] ret_row_q;
 
-  assign line_last = rd_row_q == RowSelWidth'(RowsPerLine - 1);
+  // line_pick is the entry read in this cycle
+  assign line_last      = rd_row_q == RowSelWidth'(RowsPerLine - 1);
 
   always_comb begin
-    line_done = '0;
-    if (rd_req_q && line_last) begin
-      line_done[rd_entry_q] = 1'b1;
-    end
-    line_next = line_rd_q & ~line_done;
+    line_pick = '0;
+    line_pick[rd_entry_q] = snp_data_req_o;
+    line_next = line_rd_q & ~(line_last ? line_pick : '0);
     if (s1_valid_q && s1_line_data) begin
       line_next[s1_entry_q] = 1'b1;
     end
   end
 
-  assign line_pick  = oldest(line_next, older_q);
-  assign line_entry = entry_index(line_pick);
+  assign line_oldest = oldest(line_next, older_q);
+  assign line_entry  = entry_index(line_oldest);
 
   always_comb begin
     rd_req_d   = rd_req_q;
@@ -475,7 +474,7 @@ module adl_snoop
       rd_row_q     <= rd_row_d;
       resv_q       <= rd_req_d ? NumWays'(1) << rd_way_d : '0;
       ret_valid_q  <= rd_req_q;
-      if (rd_req_q) begin
+      if (snp_data_req_o) begin
         ret_entry_q <= rd_entry_q;
         ret_row_q   <= rd_row_q;
       end
@@ -631,7 +630,7 @@ module adl_snoop
         end
 
         // data
-        if (line_done[e]) begin
+        if (snp_data_req_o && line_last && line_pick[e]) begin
           line_rd_q[e] <= 1'b0;
         end
         if (ret_valid_q && ret_row_q == RowSelWidth'(RowsPerLine - 1) &&

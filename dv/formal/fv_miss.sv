@@ -539,7 +539,7 @@ module fv_miss
     fv_assume u_no_holds (
         .cond_i(!victim_hold_i && victim_busy_ways_i == '0 && !victim_busy_any_i &&
                                   snp_wb_hold_i == '0 && sb_mshr_wait_i == '0 &&
-                                  !snp_dat_valid_i)
+                                  !snp_dat_valid_i && !snp_miss_valid_i)
     );
     fv_assume u_no_transaction (
         .cond_i(!tx_active_i && !tx_abort_i && !dr_clean_valid_i && marked == '0)

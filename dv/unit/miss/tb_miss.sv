@@ -287,6 +287,7 @@ module tb_miss_bench
   int hn_dat_wb_depth;
   int hn_dat_snp_depth;
   int tag_gnt_pct;
+  bit tag_wr_block;
   int data_gnt_pct;
   int comp_ack_pct;
   int fill_rsp_pct;
@@ -550,9 +551,7 @@ module tb_miss_bench
   bit                         hold_q1;
   bit                         active_q1;
   logic       [SetWidth-1:0]  victim_set_q1;
-  logic       [SetWidth-1:0]  victim_set_q2;
   logic       [ NumWays-1:0]  busy_q1;
-  bit                         busy_any_q1;
   logic       [ NumWays-1:0]  resv_q1;
   bit                         stale_q1;
   bit                         lost_join_q;
@@ -644,9 +643,7 @@ module tb_miss_bench
     hold_q1                = 1'b0;
     active_q1              = 1'b0;
     victim_set_q1          = '0;
-    victim_set_q2          = '0;
     busy_q1                = '0;
-    busy_any_q1            = 1'b0;
     resv_q1                = '0;
     stale_q1               = 1'b0;
     lost_join_q            = 1'b0;
@@ -748,25 +745,26 @@ module tb_miss_bench
              "tx_busy low while a transactional store waits on mshr %0d", store_buffer[i].id));
       end
     end
-    // A row write leaves from a flop, decided on the busy ways of the cycle before. The
-    // driven busy ways answer the set that victim_set named in the cycle before them,
-    // and while the flag is high nothing acts on them for another set.
-    if (fill_data_req && fill_data_we && busy_q1[fill_data_way]) fail("write to a busy way");
-    if (fill_data_req && fill_data_we && busy_any_q1 &&
-        (fill_data_row[DataMacroAddrWidth-1:RowSelWidth] != victim_set_q2)) begin
-      fail("row written on busy ways of another set");
-    end
-    stale = busy_any_drv && (dut.u_fill.choose_set != victim_set_q1);
+    // The driven busy ways answer the set of the previous cycle. While the flag is
+    // high, a new set must wait a cycle before a choice or a row write. A row write
+    // leaves from a flop, so it is judged on the busy ways of the cycle before.
+    stale = busy_any_drv && (victim_set != victim_set_q1);
     if (stale && dut.u_fill.choose_do) fail("victim chosen on busy ways of another set");
+    if (fill_data_req && fill_data_we && busy_q1[fill_data_way]) fail("write to a busy way");
+    if (stale_q1 && fill_data_req && fill_data_we) fail("row written on busy ways of another set");
 
     // the reservation names the way of the access, and a victim's way is held from the
     // cycle before its invalidation, so nothing writes a row that its copy has read
     if (fill_resv_ways != (fill_data_req ? NumWays'(1) << fill_data_way : '0)) begin
       fail("fill_resv_ways differs from the fill access");
     end
-    if (victim_inval_valid && !dut.u_fill.inval_error_q &&
-        !(resv_q1[victim_inval_way] && fill_resv_ways[victim_inval_way])) begin
-      fail("victim way not held from the cycle before its invalidation");
+    if (victim_inval_valid && !dut.u_fill.error_inval && !fill_resv_ways[victim_inval_way]) begin
+      fail("victim way not held in the cycle of its invalidation");
+    end
+    if (victim_inval_valid && !dut.u_fill.error_inval &&
+        (tm_state[victim_inval_set][victim_inval_way].mesi inside {MesiE, MesiM}) &&
+        !resv_q1[victim_inval_way]) begin
+      fail("exclusive victim way not held from the cycle before its invalidation");
     end
 
     // outside victim_set the data port only reads the line of a clean copy
@@ -779,10 +777,8 @@ module tb_miss_bench
     end
     hold_q1       = victim_hold;
     active_q1     = tx_active;
-    victim_set_q2 = victim_set_q1;
     victim_set_q1 = victim_set;
     busy_q1       = busy_drv;
-    busy_any_q1   = busy_any_drv;
     resv_q1       = fill_resv_ways;
     stale_q1      = stale;
     abort_q1      = tx_abort;
@@ -1508,7 +1504,7 @@ module tb_miss_bench
 
   function automatic void randomize_grants();
     tag_rd_free <= chance(tag_gnt_pct);
-    tag_wr_free <= chance(tag_gnt_pct);
+    tag_wr_free <= !tag_wr_block && chance(tag_gnt_pct);
     // the snoop reads the way of the next fill access as often as it refused the grant
     begin
       bit collide;
@@ -1678,6 +1674,7 @@ module tb_miss_bench
     hn_ack_delay      = 6;
     hn_credit_delay   = 3;
     tag_gnt_pct       = 80;
+    tag_wr_block      = 1'b0;
     data_gnt_pct      = 80;
     comp_ack_pct      = 80;
     fill_rsp_pct      = 80;
@@ -2425,6 +2422,37 @@ module tb_miss_bench
   // An errored upgrade that drops a read-set copy aborts with a capacity request. There is
   // no request once an abort has cleared R, when an abort takes the cycle of the drop, or
   // while victim_hold marks the commit cycles.
+  // A transactional load that joins in the cycle of the tag write is not in its R bit,
+  // which was taken the cycle before, so the transaction aborts instead.
+  task automatic test_late_mark();
+    line_t line;
+    int lost;
+    int aborts;
+    int start;
+    $display("[%s %0d] test_late_mark", Name, cycle);
+    busy_pct     = 0;
+    hold_pct     = 0;
+    tag_gnt_pct  = 100;
+    tag_wr_block = 1'b1;
+    line = make_line(4100, 30);
+    tx_begin();
+    push_load(line, 0, 8'h00, 1'b0);
+    start = cycle;
+    while (!dut.u_fill.tw_req_q) begin
+      @(posedge clk);
+      if (cycle - start > 2000) fail("test setup: no tag write offered");
+    end
+    lost   = stat_lost_r;
+    aborts = stat_aborts;
+    push_load(line, 1, 8'h00, 1'b1);
+    tag_wr_block = 1'b0;
+    wait_idle(2000, "late mark");
+    if (stat_lost_r != lost + 1) fail("test setup: the load did not join in the tag write cycle");
+    if (stat_aborts != aborts + 1 || tx_active) fail("late mark did not abort the transaction");
+    if (tm_find(line) < 0 || tm_state[30][tm_find(line)].r) fail("install of the late mark");
+    default_knobs();
+  endtask
+
   task automatic test_read_set_error();
     line_t line;
     int errors;
@@ -2856,6 +2884,7 @@ module tb_miss_bench
     test_victim_hold();
     test_tx_fill_error();
     test_read_set_error();
+    test_late_mark();
     test_clean_copy();
     if (SigEnable) test_sig_victim();
     test_output_regs();
