@@ -1032,9 +1032,9 @@ A capacity abort (``CauseCapacity``) is raised in four cases:
 * a fill with ``error`` set drops a transactional store,
 * a fill with ``error`` set for an upgrade invalidates an S copy that is in
   the read set,
-* a line would leave or enter the cache without its read-set mark, because a
-  transactional load reached it one cycle before its eviction or in the
-  cycle its fill is installed. The abort follows one or two cycles later.
+* a victim line takes its read-set mark from a transactional load in the
+  cycle before it is evicted, too late to give the line up. The abort
+  follows one cycle after the eviction.
 
 Capacity is the closest existing cause for the two fill errors. The
 transaction cannot complete as issued, and capacity is the cause on which

@@ -421,15 +421,18 @@ same way in that cycle, which ``adl_miss`` sees on the snoop's own registered
 request. A refused access is offered again. A row write is offered only when
 the way was not busy for a snoop in the cycle before.
 
-A valid victim is evicted in two steps. In the first cycle the engine reads
+An E or M victim is evicted in two steps. In the first cycle the engine reads
 row 0 of the way without keeping the data. That read holds the way: no drain
 write and no load read of the macro can take it, so the line state cannot
 change except by a snoop, an abort or a commit. In that cycle the engine
 judges the line from the state flops (dirty, R, W, a clean copy, a busy way,
 a free write-back entry). It then either registers the invalidation for the
-next cycle or gives the way up and makes the choice again. A dirty victim
-is not invalidated while a snoop of its line is in S1, because that snoop's
-SNP_RSP would leave before the WR_BACK. In the
+next cycle or gives the way up and makes the choice again. The first cycle
+may coincide with the read of the set's tags, which the judgement needs for
+a dirty victim. A dirty victim is not invalidated while a snoop of its line
+is in S1, because that snoop's SNP_RSP would leave before the WR_BACK. An S
+victim cannot turn dirty or take W, so its invalidation and first row write
+are registered straight from the cycle of the decision. In the
 invalidation cycle the way is accessed again (row 0 written for a clean
 victim, read for a dirty one), so the way is held from the cycle of the
 judgement to the invalidation. A dirty victim's write-back entry is allocated
@@ -445,13 +448,16 @@ aborts with ``CauseCapacity`` one cycle after the invalidation, unless the
 commit or an abort takes that cycle. In adl-sig such a line is not inserted
 into the signature for the same reason.
 
-The tag write leaves from flops as well and is offered until it is granted.
-Its R bit is taken in the cycle before each offer, from the MSHR marks and
-the S copy an upgrade overwrites. A mark that arrives later, from a load
-that joins the MSHR in the cycle of the write or a touch of the S copy in
-the cycle before, is caught from the flops after the write, and the
-transaction aborts with ``CauseCapacity`` unless the commit or an abort takes
-that cycle.
+The tag write leaves from flops as well. It is offered from the cycle after
+the last row write is granted until it is granted. Its R bit is taken in the
+cycle before each offer, from the MSHR marks and the S copy an upgrade
+overwrites. A mark that arrives later, from a load that joins the MSHR in
+the cycle of the write or a touch of the S copy in the cycle before, is
+registered in the write cycle. The same row is then written once more with R
+set, from the row ``adl_tag`` still holds, before the next fill reads its
+set. COMP_ACK of that fill waits for the second write, so no snoop of the
+line can arrive before R is set. An abort drops a second write that has not
+been granted.
 
 Loads waiting on the MSHR are answered from the fill buffer with their
 overlays. A transactional load that joins marks the MSHR, or its line in the
@@ -486,16 +492,18 @@ victim is:
 2. otherwise the pseudo-LRU way among ways with R and W clear,
 3. otherwise, in adl-sig, a way with R set and W clear.
 
-``adl_miss`` names its set of interest from a flop (``victim_set``), one
-cycle late. ``adl_snoop`` answers it with the busy ways
-(``victim_busy_ways``) from a flop one cycle later, so the ways describe the
-set of two cycles before. They hold the lines still to be read and the line
-that S1 decides to read in that cycle. A second flop (``victim_busy_any``) is
-high while any line read is pending or decided in S1. While it is high,
-``adl_miss`` chooses, evicts, offers row writes and raises a capacity request
-only for the set the busy ways describe, so a change of set costs two cycles
-while a snoop reads a line. A choice reaches the MSHR table one cycle after it
-is made, and until then the fill buffers exclude the chosen way themselves.
+``adl_miss`` names its set of interest (``victim_set``) from a flop, which
+is loaded from the next state of the fill buffers. ``adl_snoop`` sends the
+busy ways (``victim_busy_ways``) from a flop, for the set that ``adl_miss``
+gave in the previous cycle. They hold the lines still to be read and the
+line that S1 decides to read in that cycle. A second flop
+(``victim_busy_any``) is high while any line read is pending or decided in
+S1. While it is high, ``adl_miss`` chooses, evicts, offers row writes and
+raises a capacity request only in a cycle whose set is the set of the
+previous cycle, so a change of set costs one cycle while a snoop reads a
+line. A choice reaches the MSHR table one cycle after it is made, and until
+then the fill buffers exclude the chosen way themselves. A chosen way turns
+away drain upgrades and clean copies until its invalidation is out.
 
 If only ways remain that a capacity abort would free, ``adl_miss`` raises
 ``capacity_abort_req``, ``adl_txc`` aborts with ``CauseCapacity`` and the
@@ -776,7 +784,8 @@ register are listed below.
      - Flops in ``adl_snoop``. The ways answer the ``victim_set`` of the
        previous cycle, and the flag says whether any line read is pending.
    * - ``victim_set``
-     - A flop in ``adl_miss_fill`` that names the set of the cycle before.
+     - A flop in ``adl_miss_fill``, loaded from the next state of the fill
+       buffers.
    * - ``snp_data_req``, ``snp_data_way``, ``snp_data_row``,
        ``snp_resv_ways``
      - The snoop's line read of each cycle is chosen in the cycle before.

@@ -435,15 +435,18 @@ Snoop unit and miss unit
    * - ``victim_set``, ``victim_busy_ways``, ``victim_busy_any``
      - miss to snoop and back
      - ways of the set whose line a pending snoop will still read from the
-       data array. ``victim_set`` is a flop that names the set adl_miss
-       looked at in the cycle before. ``victim_busy_ways`` is a flop that
-       answers the ``victim_set`` of the previous cycle and includes the
-       line that S1 decides to read in that cycle, so it describes the set
-       of two cycles ago. ``victim_busy_any`` is a flop that is high while
-       any such read is pending in any set. The ways are never chosen as
-       victims, and a fill does not write their rows while they are busy.
-       While ``victim_busy_any`` is high, adl_miss acts on them only for the
-       set they describe.
+       data array. ``victim_set`` is a flop of adl_miss. ``victim_busy_ways``
+       is a flop that answers the ``victim_set`` of the previous cycle and
+       includes the line that S1 decides to read in that cycle.
+       ``victim_busy_any`` is a flop that is high while any such read is
+       pending in any set. The ways are never chosen as victims, and a fill
+       does not offer a row write on a way that was busy in the cycle
+       before. While ``victim_busy_any`` is high, adl_miss acts on them only
+       if ``victim_set`` is unchanged from the previous cycle.
+   * - ``snp_miss_valid``
+     - snoop to miss
+     - a snoop is in S1 with the line ``snp_miss_line``, from a flop. A dirty
+       victim of that line waits.
 
 Transaction control
 -------------------

@@ -175,6 +175,10 @@ module adl_miss_fill
   logic          [    FillNum-1:0]               fb_installed_q;
   logic          [    FillNum-1:0]               fb_acked_q;
 
+  // second tag write of an install that missed a mark
+  logic                                          rw_pend_q;
+  logic          [    FillIdW-1:0]               rw_fb_q;
+
   // next state of the fields that decide victim_set and the tag write
   logic          [    FillNum-1:0]               valid_d;
   logic          [    FillNum-1:0]               error_d;
@@ -354,7 +358,7 @@ module adl_miss_fill
   assign tag_set = fb_set_q[tag_fb];
   assign tag_way = fb_way_q[tag_fb];
 
-  assign fill_tag_rd_req_o = tag_any && !tag_error && !fb_tag_read_q[tag_fb];
+  assign fill_tag_rd_req_o = tag_any && !tag_error && !fb_tag_read_q[tag_fb] && !rw_pend_q;
   assign fill_tag_rd_set_o = tag_set;
 
   // victim engine: hold the way, judge the line, evict, copy a dirty victim, write the rows
@@ -447,9 +451,9 @@ module adl_miss_fill
     // answers a cycle after the WR_BACK can leave.
     // the hold may start in the cycle the set's tags are read, the judgement needs them
     tag_ok = fb_tag_read_q[victim_fb] ||
-             (phase_q == VictimEvict && fill_tag_rd_req_o && fill_tag_rd_gnt_i && tag_fb == victim_fb);
+             (fill_tag_rd_req_o && fill_tag_rd_gnt_i && tag_fb == victim_fb);
     evict_go       = evict_active && !evict_rechoose && !victim_busy && busy_fresh &&
-                     (!evict_need_tag || tag_ok) &&
+                     (!evict_need_tag || (phase_q == VictimJudge ? fb_tag_read_q[victim_fb] : tag_ok)) &&
                      !(evict_dirty && snp_miss_valid_i && (snp_miss_line_i == victim_line)) &&
                      (!evict_dirty || wb_free_avail_i);
   end
@@ -501,6 +505,12 @@ module adl_miss_fill
           eng_row   = '0;
           row_d     = '0;
           phase_d   = evict_dirty ? VictimCopy : VictimWrite;
+        end else if (evict_need_tag && !fb_tag_read_q[victim_fb] && tag_ok) begin
+          // the line turned dirty while its tags are being read: hold one more cycle
+          eng_hold  = 1'b1;
+          eng_issue = 1'b1;
+          eng_row   = '0;
+          phase_d   = VictimJudge;
         end
       end
       VictimCopy: begin
@@ -690,6 +700,9 @@ module adl_miss_fill
 
   // The tag write leaves from flops and is offered again until it is granted, with its
   // R bit taken afresh each cycle. An upgrade keeps the r bit of the s copy it overwrites.
+  // A mark that arrives in the write cycle, from a transactional load that joins then or
+  // touched the S copy just before, is not in that R bit. The same row is then written
+  // again with R set, from the row adl_tag still holds, and COMP_ACK waits for it.
   logic            tw_req_q;
   logic [SetWidth-1:0] tw_set_q;
   logic [WayWidth-1:0] tw_way_q;
@@ -699,7 +712,7 @@ module adl_miss_fill
   logic            tw_r;
   logic            done_install;
 
-  assign done_install = tw_req_q && fill_tag_wr_gnt_i;
+  assign done_install = tw_req_q && !rw_pend_q && fill_tag_wr_gnt_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -709,14 +722,22 @@ module adl_miss_fill
       tw_tag_q   <= '0;
       tw_state_q <= MesiI;
       tw_r_q     <= 1'b0;
+      rw_pend_q  <= 1'b0;
+      rw_fb_q    <= '0;
     end else begin
-      tw_req_q   <= tw_req_q ? !fill_tag_wr_gnt_i :
-                               tag_any && !tag_error && fb_tag_read_q[tag_fb] && rows_done_d[tag_fb];
-      tw_set_q   <= tag_set;
-      tw_way_q   <= tag_way;
-      tw_tag_q   <= line_tag(mshr_line_i[tag_mshr]);
-      tw_state_q <= fb_state_q[tag_fb];
-      tw_r_q     <= tw_r;
+      rw_pend_q <= (done_install && !tw_r_q && !tx_abort_i &&
+                    (mshr_txld_now_i[tag_mshr] || fill_state_i[tag_fb][tag_way].r)) ||
+                   (rw_pend_q && !fill_tag_wr_gnt_i && !tx_abort_i);
+      if (!rw_pend_q) begin
+        rw_fb_q    <= tag_fb;
+        tw_req_q   <= tw_req_q ? !fill_tag_wr_gnt_i :
+                                 tag_any && !tag_error && fb_tag_read_q[tag_fb] && rows_done_d[tag_fb];
+        tw_set_q   <= tag_set;
+        tw_way_q   <= tag_way;
+        tw_tag_q   <= line_tag(mshr_line_i[tag_mshr]);
+        tw_state_q <= fb_state_q[tag_fb];
+        tw_r_q     <= tw_r;
+      end
     end
   end
 
@@ -724,12 +745,12 @@ module adl_miss_fill
   assign tw_r                = !tx_abort_i &&
                                (mshr_txld_now_i[tag_mshr] || fill_state_i[tag_fb][tag_way].r);
 
-  assign fill_tag_wr_req_o   = tw_req_q;
+  assign fill_tag_wr_req_o   = tw_req_q || rw_pend_q;
   assign fill_tag_wr_set_o   = tw_set_q;
   assign fill_tag_wr_way_o   = tw_way_q;
   assign fill_tag_wr_tag_o   = tw_tag_q;
   assign fill_tag_wr_state_o = tw_state_q;
-  assign fill_tag_wr_r_o     = tw_r_q;
+  assign fill_tag_wr_r_o     = tw_r_q || rw_pend_q;
 
   // An errored upgrade drops its S copy, because the home node no longer lists this
   // block for the line. It shares the registered invalidate port with the victim engine.
@@ -740,21 +761,13 @@ module adl_miss_fill
   // an errored fill completes in the cycle its S copy is dropped
   assign install = (tag_any && tag_error && (!error_drop || error_inval)) || done_install;
 
-  // A mark taken after the R bit of the tag write was registered, by a load that joins
-  // in the write cycle or touches the S copy just before it, or R set on a victim in its
-  // judging cycle by a load served from the row buffer, is not in the line. The
-  // transaction then aborts with a capacity cause, one cycle later.
-  logic               install_q;
-  logic               install_r_q;
-  logic [MshrIdW-1:0] install_mshr_q;
-  logic               r_lost;
-  logic               r_lost_q;
+  // R set on a victim in its judging cycle by a load served from the row buffer leaves
+  // with the line. The transaction then aborts with a capacity cause, one cycle later.
+  logic r_lost;
+  logic r_lost_q;
 
   always_comb begin
-    r_lost = done_install && !tw_r_q && (fill_state_i[tag_fb][tag_way].mesi != MesiI) &&
-             fill_state_i[tag_fb][tag_way].r;
-    r_lost |= install_q && !install_r_q && mshr_txld_now_i[install_mshr_q];
-    r_lost |= inval_valid_q && !error_inval && !Cfg.SigEnable &&
+    r_lost = inval_valid_q && !error_inval && !Cfg.SigEnable &&
               fill_state_i[victim_fb][victim_way].r;
     r_lost |= inval_valid_q && !error_inval && Cfg.SigEnable && !insert_q &&
               fill_state_i[victim_fb][victim_way].r;
@@ -762,15 +775,9 @@ module adl_miss_fill
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      install_q      <= 1'b0;
-      install_r_q    <= 1'b0;
-      install_mshr_q <= '0;
-      r_lost_q       <= 1'b0;
+      r_lost_q <= 1'b0;
     end else begin
-      install_q      <= done_install;
-      install_r_q    <= tw_r_q;
-      install_mshr_q <= tag_mshr;
-      r_lost_q       <= r_lost && !victim_hold_i && !tx_abort_i;
+      r_lost_q <= r_lost && !victim_hold_i && !tx_abort_i;
     end
   end
 
@@ -799,7 +806,8 @@ module adl_miss_fill
   logic               ack_lock_q;
   logic [FillIdW-1:0] ack_lock_fb_q;
 
-  assign ack_mask         = fb_valid_q & fb_installed_q & ~fb_acked_q & ~ack_hold;
+  assign ack_mask         = fb_valid_q & fb_installed_q & ~fb_acked_q & ~ack_hold &
+                            ~(FillNum'(rw_pend_q) << rw_fb_q);
   assign ack_fb           = ack_lock_q ? ack_lock_fb_q : oldest_fill(ack_mask, fb_older_q);
   assign comp_ack_valid_o = ack_lock_q || |ack_mask;
   assign comp_ack_id_o    = fb_mshr_q[ack_fb];
@@ -1069,7 +1077,15 @@ module adl_miss_fill
 
   a_tag_write_after_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !fill_tag_wr_req_o || (fb_rows_done_q[tag_fb] && fb_evicted_q[tag_fb]));
+    !tw_req_q || (fb_rows_done_q[tag_fb] && fb_evicted_q[tag_fb]));
+
+  a_rewrite_installed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !rw_pend_q || (fb_valid_q[rw_fb_q] && fb_installed_q[rw_fb_q] && !fb_acked_q[rw_fb_q] &&
+                   !tw_req_q));
+
+  c_rewrite :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rw_pend_q && fill_tag_wr_gnt_i);
 
   a_upgrade_way_shared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -3,7 +3,7 @@ module fv_miss
 #(
     parameter int unsigned HomeDepth = 4,
     parameter bit Progress = 1'b0,
-    parameter int unsigned FillBound = 20,
+    parameter int unsigned FillBound = 22,
     localparam adl_cfg_t Cfg = '{
         PaWidth: 44,
         Sets: 64,
@@ -545,6 +545,33 @@ module fv_miss
         .cond_i(!tx_active_i && !tx_abort_i && !dr_clean_valid_i && marked == '0)
     );
     fv_assume u_no_store_miss (.cond_i(!dr_miss_valid_i));
+
+    // A way the fill engine holds takes no drain or load access, so its line state
+    // changes only at the snoop, abort and commit edges that this run leaves out.
+    logic            [NumWays-1:0]              held_q;
+    adl_line_state_t [NumSets-1:0][NumWays-1:0] state_q;
+    logic                                       held_changed;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q  <= '0;
+        state_q <= '0;
+      end else begin
+        held_q  <= fill_resv_ways;
+        state_q <= line_state_i;
+      end
+    end
+
+    always_comb begin
+      held_changed = 1'b0;
+      for (int s = 0; s < NumSets; s++) begin
+        for (int w = 0; w < NumWays; w++) begin
+          held_changed |= held_q[w] && line_state_i[s][w] != state_q[s][w];
+        end
+      end
+    end
+
+    fv_assume u_held_stable (.cond_i(!held_changed));
     fv_assume u_home_credits (
         .cond_i(link_up_i &&
                                       (req_out_q == CountW'(HomeDepth) || req_credit_i) &&
@@ -627,6 +654,21 @@ module fv_miss
               (u_dut.u_fill.fb_valid_q[u_dut.u_fill.ack_lock_fb_q] &&
                u_dut.u_fill.fb_installed_q[u_dut.u_fill.ack_lock_fb_q] &&
                !u_dut.u_fill.fb_acked_q[u_dut.u_fill.ack_lock_fb_q]))
+  );
+
+  // a registered tag write belongs to the oldest buffer not installed, with its rows in,
+  // and a registered drop of an S copy to an errored one
+  fv_assert l_tag_write (
+      .rst_ni(rst_ni),
+      .cond_i(!u_dut.u_fill.tw_req_q ||
+              (u_dut.u_fill.tag_any && !u_dut.u_fill.tag_error &&
+               u_dut.u_fill.fb_tag_read_q[u_dut.u_fill.tag_fb] &&
+               u_dut.u_fill.fb_rows_done_q[u_dut.u_fill.tag_fb]))
+  );
+
+  fv_assert l_error_drop (
+      .rst_ni(rst_ni),
+      .cond_i(!u_dut.u_fill.error_inval || (u_dut.u_fill.tag_any && u_dut.u_fill.tag_error))
   );
 
   fv_assert l_fill_credits (

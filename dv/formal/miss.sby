@@ -9,10 +9,10 @@ prove: depth 16
 cover: mode cover
 cover: depth 24
 progress: mode bmc
-progress: depth 28
+progress: depth 30
 
 [engines]
-# abc takes the progress check to depth 28 in about 80 s of CPU, where yices takes 115 s
+# abc takes the progress check to depth 30 in about XX s of CPU
 prove: smtbmc yices
 cover: smtbmc yices
 progress: abc bmc3

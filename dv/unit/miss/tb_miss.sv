@@ -554,7 +554,11 @@ module tb_miss_bench
   logic       [ NumWays-1:0]  busy_q1;
   logic       [ NumWays-1:0]  resv_q1;
   bit                         stale_q1;
-  bit                         lost_join_q;
+  bit                         rw_expect;
+  int                         rw_set;
+  int                         rw_way;
+  logic       [TagWidth-1:0]  rw_tag;
+  int                         rw_deadline;
   bit                         abort_q1;
   bit                         snp_expect_valid;
   adl_fab_dat_t               snp_expect;
@@ -646,7 +650,7 @@ module tb_miss_bench
     busy_q1                = '0;
     resv_q1                = '0;
     stale_q1               = 1'b0;
-    lost_join_q            = 1'b0;
+    rw_expect              = 1'b0;
     mark_cycle.delete();
     error_lines.delete();
     for (int s = 0; s < NumSets; s++) begin
@@ -697,6 +701,11 @@ module tb_miss_bench
       if (snp_wb_rd_data != wb_read_data) fail("write-back entry read for a snoop");
     end
     if (victim_hold && dut.u_fill.choose_do) fail("victim chosen while victim choice is held");
+    if (rw_expect && (cycle > rw_deadline)) fail("no second tag write for a mark missed by the install");
+    if (rw_expect && comp_ack_valid && comp_ack_ready && hn_id_busy[comp_ack_id] &&
+        (hn_id_line[comp_ack_id] == {rw_tag, SetWidth'(rw_set)})) begin
+      fail("COMP_ACK before the second tag write of its line");
+    end
 
     // capacity requests: a fill error under a live transactional store, or a fill whose
     // choosable ways all hold read- or write-set lines (in the cycle before)
@@ -1083,7 +1092,6 @@ module tb_miss_bench
     int id;
     bit error_drop;
     bit expect_r;
-    bit lost_join;
     line_t victim_line;
     adl_line_state_t victim_state;
     for (int s = 0; s < NumSets; s++) begin
@@ -1091,13 +1099,6 @@ module tb_miss_bench
     end
     block_load  = 1'b0;
     block_drain = 1'b0;
-    lost_join   = 1'b0;
-
-    // a mark that joined in the cycle of the last install reaches the mshr now
-    if (lost_join_q && !victim_hold && !abort_now) begin
-      expect_error_abort = 1'b1;
-      stat_lost_r++;
-    end
 
     // Victims never hold W, nor R in the base build, nor an unacknowledged clean copy.
     // The same port drops the S copy of an errored upgrade, which may hold R. Losing R
@@ -1166,7 +1167,16 @@ module tb_miss_bench
 
     // R is set by a transactional load that joined and kept its mark, or kept from the
     // S copy an upgrade overwrites, and never in an abort cycle
-    if (fill_tag_wr_req && fill_tag_wr_gnt) begin
+    // the second write of an install that missed a mark sets R on the same line
+    if (rw_expect && fill_tag_wr_req && fill_tag_wr_gnt) begin
+      if ((int'(fill_tag_wr_set) != rw_set) || (int'(fill_tag_wr_way) != rw_way) ||
+          (fill_tag_wr_tag != rw_tag) || !fill_tag_wr_r) begin
+        fail("tag write other than the R rewrite of the last install");
+      end
+      if (!abort_now) tm_state[rw_set][rw_way].r = 1'b1;
+      rw_expect = 1'b0;
+      stat_lost_r++;
+    end else if (fill_tag_wr_req && fill_tag_wr_gnt) begin
       set = int'(fill_tag_wr_set);
       way = int'(fill_tag_wr_way);
       if (tm_held_set != set) fail("tag write without a read of its set");
@@ -1180,29 +1190,29 @@ module tb_miss_bench
         end
       end
       // The R bit was taken in the cycle before the write, so a mark or a touch of the S
-      // copy from the last cycle is missing and aborts the transaction instead: a touch
-      // in the next cycle, a mark once the mshr shows it.
+      // copy from the last cycle is missing and comes with a second write of the row.
       begin
         line_t key;
         bit    early;
-        bit    late_mark;
-        bit    late_touch;
-        key        = {fill_tag_wr_tag, fill_tag_wr_set};
-        early      = (tx_mark.exists(key) && (mark_cycle[key] < cycle - 1)) ||
-                     ((tm_state[set][way].mesi != MesiI) && tm_state[set][way].r &&
-                      (r_cycle[set][way] < cycle - 1));
-        late_mark  = tx_mark.exists(key) && (mark_cycle[key] >= cycle - 1);
-        late_touch = (tm_state[set][way].mesi != MesiI) && tm_state[set][way].r &&
-                     (r_cycle[set][way] >= cycle - 1);
-        expect_r   = early;
+        bit    late;
+        key   = {fill_tag_wr_tag, fill_tag_wr_set};
+        early = (tx_mark.exists(key) && (mark_cycle[key] < cycle - 1)) ||
+                ((tm_state[set][way].mesi != MesiI) && tm_state[set][way].r &&
+                 (r_cycle[set][way] < cycle - 1));
+        late  = (tx_mark.exists(key) && (mark_cycle[key] >= cycle - 1)) ||
+                ((tm_state[set][way].mesi != MesiI) && tm_state[set][way].r &&
+                 (r_cycle[set][way] >= cycle - 1));
+        expect_r = early;
         if (!abort_now && (fill_tag_wr_r != expect_r)) begin
           fail($sformatf("r bit of the install is %0b, expected %0b", fill_tag_wr_r, expect_r));
         end
-        if (!abort_now && !fill_tag_wr_r && late_touch && !victim_hold) begin
-          expect_error_abort = 1'b1;
-          stat_lost_r++;
+        if (!abort_now && !fill_tag_wr_r && late) begin
+          rw_expect   = 1'b1;
+          rw_set      = set;
+          rw_way      = way;
+          rw_tag      = fill_tag_wr_tag;
+          rw_deadline = cycle + 40;
         end
-        lost_join = !abort_now && !fill_tag_wr_r && late_mark;
       end
       tx_mark.delete({fill_tag_wr_tag, fill_tag_wr_set});
       id = -1;
@@ -1250,7 +1260,8 @@ module tb_miss_bench
       end
       tx_snapshot.delete();
     end
-    lost_join_q = lost_join;
+    // an abort drops a second write still waiting for its grant
+    if (abort_now) rw_expect = 1'b0;
   endfunction
 
   // home node send side
@@ -2423,7 +2434,7 @@ module tb_miss_bench
   // no request once an abort has cleared R, when an abort takes the cycle of the drop, or
   // while victim_hold marks the commit cycles.
   // A transactional load that joins in the cycle of the tag write is not in its R bit,
-  // which was taken the cycle before, so the transaction aborts instead.
+  // which was taken the cycle before, so the row is written a second time with R.
   task automatic test_late_mark();
     line_t line;
     int lost;
@@ -2448,8 +2459,10 @@ module tb_miss_bench
     tag_wr_block = 1'b0;
     wait_idle(2000, "late mark");
     if (stat_lost_r != lost + 1) fail("test setup: the load did not join in the tag write cycle");
-    if (stat_aborts != aborts + 1 || tx_active) fail("late mark did not abort the transaction");
-    if (tm_find(line) < 0 || tm_state[30][tm_find(line)].r) fail("install of the late mark");
+    if (stat_aborts != aborts || !tx_active) fail("late mark aborted the transaction");
+    if (tm_find(line) < 0 || !tm_state[30][tm_find(line)].r) fail("late mark not in the line");
+    tx_abort_now();
+    wait_idle(200, "abort after the late mark");
     default_knobs();
   endtask
 
@@ -2908,7 +2921,7 @@ module tb_miss_bench
     $display("[%s] aborts %0d (capacity %0d, fill error %0d), clean copies %0d (dropped %0d, acknowledged %0d), WR_CLEAN %0d, signature inserts %0d, read-set victims %0d, busy drains %0d",
              Name, stat_aborts, stat_capacity_aborts, stat_error_aborts, stat_copies, stat_copy_drops,
              stat_clean_acks, stat_wr_cleans, stat_sig_inserts, stat_r_victims, stat_busy_cycles);
-    $display("[%s] loads held by a fill access %0d, install marks lost to the register %0d",
+    $display("[%s] loads held by a fill access %0d, second tag writes for a late mark %0d",
              Name, stat_held_loads, stat_lost_r);
     if ((stat_writebacks == 0) || (stat_upgrades == 0) || (stat_snoop_beats == 0) ||
         (stat_wb_reads == 0) || (stat_hold_cycles == 0) || (stat_free_acks == 0) ||
