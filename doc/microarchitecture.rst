@@ -430,16 +430,17 @@ a free write-back entry). It then either registers the invalidation for the
 next cycle or gives the way up and makes the choice again. The first cycle
 may coincide with the read of the set's tags, which the judgement needs for
 a dirty victim. A dirty victim is not invalidated while a snoop of its line
-is in S1, because that snoop's SNP_RSP would leave before the WR_BACK. An S
-victim cannot turn dirty or take W, so its invalidation and first row write
-are registered straight from the cycle of the decision. In the
-invalidation cycle the way is accessed again (row 0 written for a clean
-victim, read for a dirty one), so the way is held from the cycle of the
-judgement to the invalidation. A dirty victim's write-back entry is allocated
-in the invalidation cycle and becomes visible to snoops there, so a snoop
-always finds the dirty data in the line or in the entry. Its four rows are
-read from the invalidation cycle on, when no drain can write the line any
-more. The fill then writes its rows in the same way.
+is in S1, because that snoop's SNP_RSP would leave before the WR_BACK.
+
+In the invalidation cycle the way is accessed again (row 0 written for a
+clean victim, read for a dirty one), so the way is held from the judgement to
+the invalidation. A dirty victim's write-back entry is allocated in the
+invalidation cycle and becomes visible to snoops there, so a snoop always
+finds the dirty data in the line or in the entry. Its four rows are read from
+the invalidation cycle on, when no drain can write the line any more, and the
+fill then writes its rows. An S victim cannot turn dirty or take W, so its
+invalidation and first row write are registered straight from the cycle of
+the decision.
 
 A load served from the row buffer does not need the macro, so a
 transactional load can still set R on the victim in the judging cycle. If
@@ -797,8 +798,8 @@ register are listed below.
    * - ``victim_inval_valid``, ``victim_inval_set``, ``victim_inval_way``
      - Decided in the judging cycle, one cycle after the way is first held.
    * - ``fill_tag_wr_req`` and its fields, ``fill_tag_wr_r`` included
-     - Offered from flops until granted. A late R mark aborts the
-       transaction instead.
+     - Offered from flops until granted. A mark that arrives in the write
+       cycle is written by a second write of the row.
    * - Victim choice to the MSHRs (``rsv_valid``, ``rsv_id``, ``rsv_way``),
        write-back allocation, signature insert, ``victim_wants``
      - Registered in ``adl_miss_fill``. The victim rows read from
@@ -837,6 +838,10 @@ known limits of the present RTL.
      - It follows the S1 tag compare.
    * - Drain read grant to the copy 1 read of D0 (``dr_tag_req``)
      - D0 reads copy 1 only when D1 frees, and D1 frees on the data grant.
+   * - Load misses through the MSHR marks (``mshr_txld_now``) into the
+       flop of the second tag write in ``adl_miss_fill``
+     - The mark of a load that joins in the write cycle is taken in that
+       cycle.
    * - Fill tag write grant (``fill_tag_wr_gnt``) to the MSHRs
        (``install_valid``) and to ``adl_pipe`` (``mshr_done_valid``)
      - The grant follows the snoop lookup of the same cycle.

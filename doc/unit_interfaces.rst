@@ -176,7 +176,9 @@ Fill engine and tags
        fill write since. Granted only in a cycle without a snoop lookup, and
        then ``ld_tag_gnt`` is low. The request and its fields leave
        ``adl_miss_fill`` from flops and stay until granted. R is taken in
-       the cycle before each offer.
+       the cycle before each offer. A mark that arrives in the write cycle
+       is set by a second write of the same row, offered before the next
+       fill read.
    * - ``victim_inval_valid``, ``victim_inval_set``, ``victim_inval_way``
      - miss to tag, pipe
      - the chosen victim becomes I with R and W clear. The same port drops

@@ -1102,8 +1102,8 @@ depth given.
      - A read request names a free MSHR, and each fill gets one COMP_ACK and
        one completion and is held in a fill buffer until both. With the
        neighbours granting at once and the line state of a held way kept,
-       each fill completes within 22 cycles.
-     - prove at depth 16, cover to 24, progress bmc to 30
+       each fill completes within 24 cycles.
+     - prove at depth 16, cover to 24, progress bmc to 32
    * - ``snoop.sby``
      - SNP_RSP within 8 cycles and once per snoop, SNP_INVAL answered I and
        taking its line to I, the time of the conflict report, and a

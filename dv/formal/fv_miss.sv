@@ -3,7 +3,7 @@ module fv_miss
 #(
     parameter int unsigned HomeDepth = 4,
     parameter bit Progress = 1'b0,
-    parameter int unsigned FillBound = 22,
+    parameter int unsigned FillBound = 24,
     localparam adl_cfg_t Cfg = '{
         PaWidth: 44,
         Sets: 64,

@@ -9,10 +9,10 @@ prove: depth 16
 cover: mode cover
 cover: depth 24
 progress: mode bmc
-progress: depth 30
+progress: depth 32
 
 [engines]
-# abc takes the progress check to depth 30 in about XX s of CPU
+# abc takes the progress check to depth 32 in about 180 s of CPU
 prove: smtbmc yices
 cover: smtbmc yices
 progress: abc bmc3
