@@ -454,9 +454,8 @@ the last row write is granted until it is granted. Its R bit is taken in the
 cycle before each offer, from the MSHR marks and the S copy an upgrade
 overwrites. A mark that arrives later, from a load that joins the MSHR in
 the cycle of the write or a touch of the S copy in the cycle before, is
-registered in the write cycle. The same row is then written once more with R
-set, from the row ``adl_tag`` still holds, before the next fill reads its
-set. COMP_ACK of that fill waits for the second write, so no snoop of the
+registered in the write cycle. The set is then read again and its row
+written once more with R set, before the next fill reads its set. COMP_ACK of that fill waits for the second write, so no snoop of the
 line can arrive before R is set. An abort drops a second write that has not
 been granted.
 

@@ -177,8 +177,8 @@ Fill engine and tags
        then ``ld_tag_gnt`` is low. The request and its fields leave
        ``adl_miss_fill`` from flops and stay until granted. R is taken in
        the cycle before each offer. A mark that arrives in the write cycle
-       is set by a second write of the same row, offered before the next
-       fill read.
+       is set by a second read and write of the same set, made before the
+       next fill read.
    * - ``victim_inval_valid``, ``victim_inval_set``, ``victim_inval_way``
      - miss to tag, pipe
      - the chosen victim becomes I with R and W clear. The same port drops

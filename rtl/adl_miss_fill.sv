@@ -177,6 +177,8 @@ module adl_miss_fill
 
   // second tag write of an install that missed a mark
   logic                                          rw_pend_q;
+  logic                                          rw_read_q;
+  logic          [   SetWidth-1:0]               tw_set_q;
   logic          [    FillIdW-1:0]               rw_fb_q;
 
   // next state of the fields that decide victim_set and the tag write
@@ -358,8 +360,8 @@ module adl_miss_fill
   assign tag_set = fb_set_q[tag_fb];
   assign tag_way = fb_way_q[tag_fb];
 
-  assign fill_tag_rd_req_o = tag_any && !tag_error && !fb_tag_read_q[tag_fb] && !rw_pend_q;
-  assign fill_tag_rd_set_o = tag_set;
+  assign fill_tag_rd_req_o = rw_pend_q ? rw_read_q : tag_any && !tag_error && !fb_tag_read_q[tag_fb];
+  assign fill_tag_rd_set_o = rw_pend_q ? tw_set_q : tag_set;
 
   // victim engine: hold the way, judge the line, evict, copy a dirty victim, write the rows
   logic            [      FillNum-1:0]              victim_mask;
@@ -451,7 +453,7 @@ module adl_miss_fill
     // answers a cycle after the WR_BACK can leave.
     // the hold may start in the cycle the set's tags are read, the judgement needs them
     tag_ok = fb_tag_read_q[victim_fb] ||
-             (fill_tag_rd_req_o && fill_tag_rd_gnt_i && tag_fb == victim_fb);
+             (fill_tag_rd_req_o && fill_tag_rd_gnt_i && !rw_pend_q && tag_fb == victim_fb);
     evict_go       = evict_active && !evict_rechoose && !victim_busy && busy_fresh &&
                      (!evict_need_tag || (phase_q == VictimJudge ? fb_tag_read_q[victim_fb] : tag_ok)) &&
                      !(evict_dirty && snp_miss_valid_i && (snp_miss_line_i == victim_line)) &&
@@ -701,18 +703,20 @@ module adl_miss_fill
   // The tag write leaves from flops and is offered again until it is granted, with its
   // R bit taken afresh each cycle. An upgrade keeps the r bit of the s copy it overwrites.
   // A mark that arrives in the write cycle, from a transactional load that joins then or
-  // touched the S copy just before, is not in that R bit. The same row is then written
-  // again with R set, from the row adl_tag still holds, and COMP_ACK waits for it.
+  // touched the S copy just before, is not in that R bit. The set is then read again and
+  // its row written once more with R set, and COMP_ACK waits for that write.
   logic            tw_req_q;
-  logic [SetWidth-1:0] tw_set_q;
   logic [WayWidth-1:0] tw_way_q;
   logic [TagWidth-1:0] tw_tag_q;
   adl_mesi_e       tw_state_q;
   logic            tw_r_q;
   logic            tw_r;
   logic            done_install;
+  logic            rw_start;
 
   assign done_install = tw_req_q && !rw_pend_q && fill_tag_wr_gnt_i;
+  assign rw_start     = done_install && !tw_r_q && !tx_abort_i &&
+                        (mshr_txld_now_i[tag_mshr] || fill_state_i[tag_fb][tag_way].r);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -723,11 +727,11 @@ module adl_miss_fill
       tw_state_q <= MesiI;
       tw_r_q     <= 1'b0;
       rw_pend_q  <= 1'b0;
+      rw_read_q  <= 1'b0;
       rw_fb_q    <= '0;
     end else begin
-      rw_pend_q <= (done_install && !tw_r_q && !tx_abort_i &&
-                    (mshr_txld_now_i[tag_mshr] || fill_state_i[tag_fb][tag_way].r)) ||
-                   (rw_pend_q && !fill_tag_wr_gnt_i && !tx_abort_i);
+      rw_pend_q <= rw_start || (rw_pend_q && !(!rw_read_q && fill_tag_wr_gnt_i) && !tx_abort_i);
+      rw_read_q <= rw_start || (rw_read_q && !fill_tag_rd_gnt_i && !tx_abort_i);
       if (!rw_pend_q) begin
         rw_fb_q    <= tag_fb;
         tw_req_q   <= tw_req_q ? !fill_tag_wr_gnt_i :
@@ -745,7 +749,7 @@ module adl_miss_fill
   assign tw_r                = !tx_abort_i &&
                                (mshr_txld_now_i[tag_mshr] || fill_state_i[tag_fb][tag_way].r);
 
-  assign fill_tag_wr_req_o   = tw_req_q || rw_pend_q;
+  assign fill_tag_wr_req_o   = tw_req_q || (rw_pend_q && !rw_read_q);
   assign fill_tag_wr_set_o   = tw_set_q;
   assign fill_tag_wr_way_o   = tw_way_q;
   assign fill_tag_wr_tag_o   = tw_tag_q;
@@ -962,7 +966,10 @@ module adl_miss_fill
         fb_evicted_q[victim_fb] <= 1'b1;
       end
       if (fill_tag_rd_req_o && fill_tag_rd_gnt_i) begin
-        fb_tag_read_q[tag_fb] <= 1'b1;
+        // the read before a second tag write belongs to no buffer
+        if (!rw_pend_q) begin
+          fb_tag_read_q[tag_fb] <= 1'b1;
+        end
       end
       if (install) begin
         fb_installed_q[tag_fb] <= 1'b1;
@@ -1083,6 +1090,9 @@ module adl_miss_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !rw_pend_q || (fb_valid_q[rw_fb_q] && fb_installed_q[rw_fb_q] && !fb_acked_q[rw_fb_q] &&
                    !tw_req_q));
+
+  a_rewrite_read_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rw_read_q || rw_pend_q);
 
   c_rewrite :
   cover property (@(posedge clk_i) disable iff (!rst_ni) rw_pend_q && fill_tag_wr_gnt_i);

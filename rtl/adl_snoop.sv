@@ -409,7 +409,6 @@ module adl_snoop
   entry_idx_t                    rd_entry_d;
   logic        [   WayWidth-1:0] rd_way_d;
   logic        [   SetWidth-1:0] rd_set_d;
-  logic        [RowSelWidth-1:0] rd_row_d;
   logic                          rd_req_q;
   entry_idx_t                    rd_entry_q;
   logic        [   WayWidth-1:0] rd_way_out_q;
@@ -440,11 +439,9 @@ module adl_snoop
     rd_entry_d = rd_entry_q;
     rd_way_d   = rd_way_out_q;
     rd_set_d   = rd_set_out_q;
-    rd_row_d   = rd_row_q + 1'b1;
     if (!rd_req_q || line_last) begin
       rd_req_d   = |line_next;
       rd_entry_d = line_entry;
-      rd_row_d   = '0;
       if (s1_valid_q && s1_line_data && line_entry == s1_entry_q) begin
         rd_way_d = s1_way;
         rd_set_d = s1_set;
@@ -471,10 +468,11 @@ module adl_snoop
       rd_entry_q   <= rd_entry_d;
       rd_way_out_q <= rd_way_d;
       rd_set_out_q <= rd_set_d;
-      rd_row_q     <= rd_row_d;
       resv_q       <= rd_req_d ? NumWays'(1) << rd_way_d : '0;
       ret_valid_q  <= rd_req_q;
+      // the row counter is back at 0 after the last row of a line
       if (snp_data_req_o) begin
+        rd_row_q    <= line_last ? '0 : rd_row_q + 1'b1;
         ret_entry_q <= rd_entry_q;
         ret_row_q   <= rd_row_q;
       end

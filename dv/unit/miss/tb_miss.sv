@@ -1173,6 +1173,8 @@ module tb_miss_bench
           (fill_tag_wr_tag != rw_tag) || !fill_tag_wr_r) begin
         fail("tag write other than the R rewrite of the last install");
       end
+      if (tm_held_set != rw_set) fail("second tag write without a read of its set");
+      tm_held_set = -1;
       if (!abort_now) tm_state[rw_set][rw_way].r = 1'b1;
       rw_expect = 1'b0;
       stat_lost_r++;
