@@ -380,14 +380,14 @@ and its way is not a chosen victim still to be evicted. It leaves the last
 free entry to a dirty victim that is waiting for one. The four rows of a copy
 are read through the data port of the fill engine in cycles the victim engine
 leaves free. The engine counts the rows of the entry it reads, and
-``adl_miss_wb`` offers that entry until its last row has been captured. While a line has an entry without its WB_ACK, every drain to the
-line is turned away (``dr_clean_busy``), so the line is not written while the
-home node may still take the copy. On the WB_ACK of a clean copy the line goes
-from M to E if it is still M. An entry is freed by its WB_ACK. An abort drops
-a clean copy whose REQ has not yet entered the REQ output register, unless a
-snoop is reading it, and releases the MSHRs that waited for it in the same
-edge, as a WB_ACK does. A WR_CLEAN
-already sent completes.
+``adl_miss_wb`` offers that entry until its last row has been captured. While
+a line has an entry without its WB_ACK, every drain to the line is turned away
+(``dr_clean_busy``), so the line is not written while the home node may still
+take the copy. On the WB_ACK of a clean copy the line goes from M to E if it
+is still M. An entry is freed by its WB_ACK. An abort drops a clean copy whose
+REQ has not yet entered the REQ output register, unless a snoop is reading it,
+and releases the MSHRs that waited for it in the same edge, as a WB_ACK does.
+A WR_CLEAN already sent completes.
 
 REQ and DAT out leave from output registers. A message takes its credit when
 it enters its register and is on the port in the next cycle, so no port
@@ -452,12 +452,12 @@ into the signature for the same reason.
 The tag write leaves from flops as well. It is offered from the cycle after
 the last row write is granted until it is granted. Its R bit is taken in the
 cycle before each offer, from the MSHR marks and the S copy an upgrade
-overwrites. A mark that arrives later, from a load that joins the MSHR in
-the cycle of the write or a touch of the S copy in the cycle before, is
-registered in the write cycle. The set is then read again and its row
-written once more with R set, before the next fill reads its set. COMP_ACK of that fill waits for the second write, so no snoop of the
-line can arrive before R is set. An abort drops a second write that has not
-been granted.
+overwrites. A mark that arrives later, from a load that joins the MSHR in the
+cycle of the write or a touch of the S copy in the cycle before, is registered
+in the write cycle. The set is then read again and its row written once more
+with R set, before the next fill reads its set. COMP_ACK of that fill waits
+for the second write, so no snoop of the line can arrive before R is set. An
+abort drops a second write that has not been granted.
 
 Loads waiting on the MSHR are answered from the fill buffer with their
 overlays. A transactional load that joins marks the MSHR, or its line in the
@@ -795,10 +795,11 @@ register are listed below.
        Its grant is derived in ``adl_miss_fill`` from the snoop's registered
        request, so ``fill_data_gnt`` is not used.
    * - ``victim_inval_valid``, ``victim_inval_set``, ``victim_inval_way``
-     - Decided in the judging cycle, one cycle after the way is first held.
+     - Decided one cycle ahead, for an E or M victim in the judging cycle,
+       one cycle after the way is first held.
    * - ``fill_tag_wr_req`` and its fields, ``fill_tag_wr_r`` included
      - Offered from flops until granted. A mark that arrives in the write
-       cycle is written by a second write of the row.
+       cycle is set by a second read and write of the set.
    * - Victim choice to the MSHRs (``rsv_valid``, ``rsv_id``, ``rsv_way``),
        write-back allocation, signature insert, ``victim_wants``
      - Registered in ``adl_miss_fill``. The victim rows read from
