@@ -431,10 +431,10 @@ module adl_miss_fill
 
   assign victim_copy = copy_ways(victim_set);
 
-  // The engine reads row 0 for one cycle before it judges the line. That access keeps
-  // drains and load reads off the way, so the state it judges cannot change under it
-  // except by a snoop, an abort or a commit, and the invalidation decided from it is
-  // registered. A row-buffer load may still set R in that cycle (see r_lost_q).
+  // In the judging cycle the engine reads row 0 only to hold the way. That access keeps
+  // drains and load reads of the macro off the way, so until the registered invalidation
+  // the judged state changes only by a snoop, an abort or a commit. A load served from
+  // the row buffer may still set R in that cycle (see r_lost_q).
   // victim_hold stops the choice and the capacity request, not the eviction of a way
   // chosen before it. The hold is raised from the snoop conflicts of the same cycle,
   // which depend on the drain write an eviction cancels, so waiting here would close
