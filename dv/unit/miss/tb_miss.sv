@@ -288,6 +288,7 @@ module tb_miss_bench
   int hn_dat_snp_depth;
   int tag_gnt_pct;
   bit tag_wr_block;
+  bit rb_force;
   int data_gnt_pct;
   int comp_ack_pct;
   int fill_rsp_pct;
@@ -574,6 +575,7 @@ module tb_miss_bench
   int                         stat_busy_cycles;
   int                         stat_r_victims;
   int                         stat_held_loads;
+  int                         stat_late_r_victims;
   int                         stat_lost_r;
 
   function automatic bit chance(input int pct);
@@ -1091,6 +1093,7 @@ module tb_miss_bench
     int way;
     int id;
     bit error_drop;
+    bit late_r;
     bit expect_r;
     line_t victim_line;
     adl_line_state_t victim_state;
@@ -1116,15 +1119,21 @@ module tb_miss_bench
       end
       if (victim_state.mesi == MesiI) fail("invalidate of an invalid way");
       if (error_drop) error_lines.delete(victim_line);
+      // R taken in the judging cycle is too late to give the victim up and aborts
+      late_r = !error_drop && victim_state.r && (r_cycle[set][way] >= cycle - 1);
+      if (late_r && tx_active && !victim_hold && !abort_now) begin
+        expect_error_abort = 1'b1;
+        stat_late_r_victims++;
+      end
       if (!error_drop) begin
         if (victim_state.w) fail("a write-set line was chosen as a victim");
-        if (victim_state.r && !SigEnable) fail("a read-set line was evicted in the base build");
+        if (victim_state.r && !SigEnable && !late_r) fail("a read-set line was evicted in the base build");
         if (copy_at(set, way)) fail("a line with an unacknowledged clean copy was evicted");
         if (victim_state.r) stat_r_victims++;
       end else if (victim_state.r && tx_active && !victim_hold && !abort_now) begin
         expect_error_abort = 1'b1;
       end
-      if (sig_insert_valid != (SigEnable && !error_drop && victim_state.r)) begin
+      if (sig_insert_valid != (SigEnable && !error_drop && victim_state.r && !late_r)) begin
         fail("signature insert does not match the eviction of a read-set line");
       end
       if (sig_insert_valid) begin
@@ -1369,7 +1378,8 @@ module tb_miss_bench
       info = load_queue[0];
       way  = tm_find(info.line);
       // the fill engine's access holds the macro of its way, so a hit there waits
-      if ((way >= 0) && fill_resv_ways[way]) begin
+      // rb_force stands for a load served from the row buffer, which needs no macro
+      if ((way >= 0) && fill_resv_ways[way] && !rb_force) begin
         stat_held_loads++;
       end else if (way >= 0) begin
         void'(load_queue.pop_front());
@@ -1688,6 +1698,7 @@ module tb_miss_bench
     hn_credit_delay   = 3;
     tag_gnt_pct       = 80;
     tag_wr_block      = 1'b0;
+    rb_force          = 1'b0;
     data_gnt_pct      = 80;
     comp_ack_pct      = 80;
     fill_rsp_pct      = 80;
@@ -2468,6 +2479,42 @@ module tb_miss_bench
     default_knobs();
   endtask
 
+  // A load served from the row buffer may set R on a victim in its judging cycle. The
+  // eviction still goes ahead and the transaction aborts with a capacity cause.
+  task automatic test_victim_touch();
+    int set = 34;
+    int victim;
+    int late;
+    int aborts;
+    int start;
+    $display("[%s %0d] test_victim_touch", Name, cycle);
+    busy_pct = 0;
+    hold_pct = 0;
+    for (int w = 0; w < NumWays; w++) preload(make_line(8200 + w, set), w, MesiE, pattern(make_line(8200 + w, set)));
+    tm_lru[set] = '0;
+    victim = plru_victim(tm_lru[set]);
+    tx_begin();
+    late   = stat_late_r_victims;
+    aborts = stat_capacity_aborts;
+    push_load(make_line(8300, set), 0, 8'h00, 1'b0);
+    start = cycle;
+    @(posedge clk);
+    #1;
+    while (2'(dut.u_fill.phase_q) != 2'd1) begin
+      @(posedge clk);
+      #1;
+      if (cycle - start > 500) fail("test setup: no judging cycle");
+    end
+    rb_force = 1'b1;
+    push_load(make_line(8200 + victim, set), 0, 8'h00, 1'b1);
+    @(posedge clk);
+    #1 rb_force = 1'b0;
+    wait_idle(2000, "victim touched in its judging cycle");
+    if (stat_late_r_victims != late + 1) fail("test setup: the victim was not touched in its judging cycle");
+    if (stat_capacity_aborts != aborts + 1) fail("R taken in the judging cycle raised no capacity abort");
+    default_knobs();
+  endtask
+
   task automatic test_read_set_error();
     line_t line;
     int errors;
@@ -2869,6 +2916,7 @@ module tb_miss_bench
     stat_busy_cycles     = 0;
     stat_r_victims       = 0;
     stat_held_loads      = 0;
+    stat_late_r_victims  = 0;
     stat_lost_r          = 0;
     for (int w = 0; w < NumWays; w++) begin
       for (int r = 0; r < DataMacroWords; r++) dm[w][r] = '0;
@@ -2900,6 +2948,7 @@ module tb_miss_bench
     test_tx_fill_error();
     test_read_set_error();
     test_late_mark();
+    test_victim_touch();
     test_clean_copy();
     if (SigEnable) test_sig_victim();
     test_output_regs();
@@ -2923,8 +2972,8 @@ module tb_miss_bench
     $display("[%s] aborts %0d (capacity %0d, fill error %0d), clean copies %0d (dropped %0d, acknowledged %0d), WR_CLEAN %0d, signature inserts %0d, read-set victims %0d, busy drains %0d",
              Name, stat_aborts, stat_capacity_aborts, stat_error_aborts, stat_copies, stat_copy_drops,
              stat_clean_acks, stat_wr_cleans, stat_sig_inserts, stat_r_victims, stat_busy_cycles);
-    $display("[%s] loads held by a fill access %0d, second tag writes for a late mark %0d",
-             Name, stat_held_loads, stat_lost_r);
+    $display("[%s] loads held by a fill access %0d, second tag writes for a late mark %0d, victims with late R %0d",
+             Name, stat_held_loads, stat_lost_r, stat_late_r_victims);
     if ((stat_writebacks == 0) || (stat_upgrades == 0) || (stat_snoop_beats == 0) ||
         (stat_wb_reads == 0) || (stat_hold_cycles == 0) || (stat_free_acks == 0) ||
         (stat_copies == 0) || (stat_copy_drops == 0) || (stat_clean_acks == 0) ||
