@@ -287,6 +287,8 @@ module tb_miss_bench
   int hn_dat_wb_depth;
   int hn_dat_snp_depth;
   int tag_gnt_pct;
+  bit tag_wr_block;
+  bit rb_force;
   int data_gnt_pct;
   int comp_ack_pct;
   int fill_rsp_pct;
@@ -550,12 +552,14 @@ module tb_miss_bench
   bit                         hold_q1;
   bit                         active_q1;
   logic       [SetWidth-1:0]  victim_set_q1;
-  logic       [SetWidth-1:0]  victim_set_q2;
   logic       [ NumWays-1:0]  busy_q1;
-  bit                         busy_any_q1;
   logic       [ NumWays-1:0]  resv_q1;
   bit                         stale_q1;
-  bit                         lost_join_q;
+  bit                         rw_expect;
+  int                         rw_set;
+  int                         rw_way;
+  logic       [TagWidth-1:0]  rw_tag;
+  int                         rw_deadline;
   bit                         abort_q1;
   bit                         snp_expect_valid;
   adl_fab_dat_t               snp_expect;
@@ -571,6 +575,7 @@ module tb_miss_bench
   int                         stat_busy_cycles;
   int                         stat_r_victims;
   int                         stat_held_loads;
+  int                         stat_late_r_victims;
   int                         stat_lost_r;
 
   function automatic bit chance(input int pct);
@@ -644,12 +649,10 @@ module tb_miss_bench
     hold_q1                = 1'b0;
     active_q1              = 1'b0;
     victim_set_q1          = '0;
-    victim_set_q2          = '0;
     busy_q1                = '0;
-    busy_any_q1            = 1'b0;
     resv_q1                = '0;
     stale_q1               = 1'b0;
-    lost_join_q            = 1'b0;
+    rw_expect              = 1'b0;
     mark_cycle.delete();
     error_lines.delete();
     for (int s = 0; s < NumSets; s++) begin
@@ -700,6 +703,11 @@ module tb_miss_bench
       if (snp_wb_rd_data != wb_read_data) fail("write-back entry read for a snoop");
     end
     if (victim_hold && dut.u_fill.choose_do) fail("victim chosen while victim choice is held");
+    if (rw_expect && (cycle > rw_deadline)) fail("no second tag write for a mark missed by the install");
+    if (rw_expect && comp_ack_valid && comp_ack_ready && hn_id_busy[comp_ack_id] &&
+        (hn_id_line[comp_ack_id] == {rw_tag, SetWidth'(rw_set)})) begin
+      fail("COMP_ACK before the second tag write of its line");
+    end
 
     // capacity requests: a fill error under a live transactional store, or a fill whose
     // choosable ways all hold read- or write-set lines (in the cycle before)
@@ -748,25 +756,26 @@ module tb_miss_bench
              "tx_busy low while a transactional store waits on mshr %0d", store_buffer[i].id));
       end
     end
-    // A row write leaves from a flop, decided on the busy ways of the cycle before. The
-    // driven busy ways answer the set that victim_set named in the cycle before them,
-    // and while the flag is high nothing acts on them for another set.
-    if (fill_data_req && fill_data_we && busy_q1[fill_data_way]) fail("write to a busy way");
-    if (fill_data_req && fill_data_we && busy_any_q1 &&
-        (fill_data_row[DataMacroAddrWidth-1:RowSelWidth] != victim_set_q2)) begin
-      fail("row written on busy ways of another set");
-    end
-    stale = busy_any_drv && (dut.u_fill.choose_set != victim_set_q1);
+    // The driven busy ways answer the set of the previous cycle. While the flag is
+    // high, a new set must wait a cycle before a choice or a row write. A row write
+    // leaves from a flop, so it is judged on the busy ways of the cycle before.
+    stale = busy_any_drv && (victim_set != victim_set_q1);
     if (stale && dut.u_fill.choose_do) fail("victim chosen on busy ways of another set");
+    if (fill_data_req && fill_data_we && busy_q1[fill_data_way]) fail("write to a busy way");
+    if (stale_q1 && fill_data_req && fill_data_we) fail("row written on busy ways of another set");
 
     // the reservation names the way of the access, and a victim's way is held from the
     // cycle before its invalidation, so nothing writes a row that its copy has read
     if (fill_resv_ways != (fill_data_req ? NumWays'(1) << fill_data_way : '0)) begin
       fail("fill_resv_ways differs from the fill access");
     end
-    if (victim_inval_valid && !dut.u_fill.inval_error_q &&
-        !(resv_q1[victim_inval_way] && fill_resv_ways[victim_inval_way])) begin
-      fail("victim way not held from the cycle before its invalidation");
+    if (victim_inval_valid && !dut.u_fill.error_inval && !fill_resv_ways[victim_inval_way]) begin
+      fail("victim way not held in the cycle of its invalidation");
+    end
+    if (victim_inval_valid && !dut.u_fill.error_inval &&
+        (tm_state[victim_inval_set][victim_inval_way].mesi inside {MesiE, MesiM}) &&
+        !resv_q1[victim_inval_way]) begin
+      fail("exclusive victim way not held from the cycle before its invalidation");
     end
 
     // outside victim_set the data port only reads the line of a clean copy
@@ -779,10 +788,8 @@ module tb_miss_bench
     end
     hold_q1       = victim_hold;
     active_q1     = tx_active;
-    victim_set_q2 = victim_set_q1;
     victim_set_q1 = victim_set;
     busy_q1       = busy_drv;
-    busy_any_q1   = busy_any_drv;
     resv_q1       = fill_resv_ways;
     stale_q1      = stale;
     abort_q1      = tx_abort;
@@ -1086,8 +1093,8 @@ module tb_miss_bench
     int way;
     int id;
     bit error_drop;
+    bit late_r;
     bit expect_r;
-    bit lost_join;
     line_t victim_line;
     adl_line_state_t victim_state;
     for (int s = 0; s < NumSets; s++) begin
@@ -1095,13 +1102,6 @@ module tb_miss_bench
     end
     block_load  = 1'b0;
     block_drain = 1'b0;
-    lost_join   = 1'b0;
-
-    // a mark that joined in the cycle of the last install reaches the mshr now
-    if (lost_join_q && !victim_hold && !abort_now) begin
-      expect_error_abort = 1'b1;
-      stat_lost_r++;
-    end
 
     // Victims never hold W, nor R in the base build, nor an unacknowledged clean copy.
     // The same port drops the S copy of an errored upgrade, which may hold R. Losing R
@@ -1119,15 +1119,21 @@ module tb_miss_bench
       end
       if (victim_state.mesi == MesiI) fail("invalidate of an invalid way");
       if (error_drop) error_lines.delete(victim_line);
+      // R taken in the judging cycle is too late to give the victim up and aborts
+      late_r = !error_drop && victim_state.r && (r_cycle[set][way] >= cycle - 1);
+      if (late_r && tx_active && !victim_hold && !abort_now) begin
+        expect_error_abort = 1'b1;
+        stat_late_r_victims++;
+      end
       if (!error_drop) begin
         if (victim_state.w) fail("a write-set line was chosen as a victim");
-        if (victim_state.r && !SigEnable) fail("a read-set line was evicted in the base build");
+        if (victim_state.r && !SigEnable && !late_r) fail("a read-set line was evicted in the base build");
         if (copy_at(set, way)) fail("a line with an unacknowledged clean copy was evicted");
         if (victim_state.r) stat_r_victims++;
       end else if (victim_state.r && tx_active && !victim_hold && !abort_now) begin
         expect_error_abort = 1'b1;
       end
-      if (sig_insert_valid != (SigEnable && !error_drop && victim_state.r)) begin
+      if (sig_insert_valid != (SigEnable && !error_drop && victim_state.r && !late_r)) begin
         fail("signature insert does not match the eviction of a read-set line");
       end
       if (sig_insert_valid) begin
@@ -1170,7 +1176,18 @@ module tb_miss_bench
 
     // R is set by a transactional load that joined and kept its mark, or kept from the
     // S copy an upgrade overwrites, and never in an abort cycle
-    if (fill_tag_wr_req && fill_tag_wr_gnt) begin
+    // the second write of an install that missed a mark sets R on the same line
+    if (rw_expect && fill_tag_wr_req && fill_tag_wr_gnt) begin
+      if ((int'(fill_tag_wr_set) != rw_set) || (int'(fill_tag_wr_way) != rw_way) ||
+          (fill_tag_wr_tag != rw_tag) || !fill_tag_wr_r) begin
+        fail("tag write other than the R rewrite of the last install");
+      end
+      if (tm_held_set != rw_set) fail("second tag write without a read of its set");
+      tm_held_set = -1;
+      if (!abort_now) tm_state[rw_set][rw_way].r = 1'b1;
+      rw_expect = 1'b0;
+      stat_lost_r++;
+    end else if (fill_tag_wr_req && fill_tag_wr_gnt) begin
       set = int'(fill_tag_wr_set);
       way = int'(fill_tag_wr_way);
       if (tm_held_set != set) fail("tag write without a read of its set");
@@ -1184,29 +1201,29 @@ module tb_miss_bench
         end
       end
       // The R bit was taken in the cycle before the write, so a mark or a touch of the S
-      // copy from the last cycle is missing and aborts the transaction instead: a touch
-      // in the next cycle, a mark once the mshr shows it.
+      // copy from the last cycle is missing and comes with a second write of the row.
       begin
         line_t key;
         bit    early;
-        bit    late_mark;
-        bit    late_touch;
-        key        = {fill_tag_wr_tag, fill_tag_wr_set};
-        early      = (tx_mark.exists(key) && (mark_cycle[key] < cycle - 1)) ||
-                     ((tm_state[set][way].mesi != MesiI) && tm_state[set][way].r &&
-                      (r_cycle[set][way] < cycle - 1));
-        late_mark  = tx_mark.exists(key) && (mark_cycle[key] >= cycle - 1);
-        late_touch = (tm_state[set][way].mesi != MesiI) && tm_state[set][way].r &&
-                     (r_cycle[set][way] >= cycle - 1);
-        expect_r   = early;
+        bit    late;
+        key   = {fill_tag_wr_tag, fill_tag_wr_set};
+        early = (tx_mark.exists(key) && (mark_cycle[key] < cycle - 1)) ||
+                ((tm_state[set][way].mesi != MesiI) && tm_state[set][way].r &&
+                 (r_cycle[set][way] < cycle - 1));
+        late  = (tx_mark.exists(key) && (mark_cycle[key] >= cycle - 1)) ||
+                ((tm_state[set][way].mesi != MesiI) && tm_state[set][way].r &&
+                 (r_cycle[set][way] >= cycle - 1));
+        expect_r = early;
         if (!abort_now && (fill_tag_wr_r != expect_r)) begin
           fail($sformatf("r bit of the install is %0b, expected %0b", fill_tag_wr_r, expect_r));
         end
-        if (!abort_now && !fill_tag_wr_r && late_touch && !victim_hold) begin
-          expect_error_abort = 1'b1;
-          stat_lost_r++;
+        if (!abort_now && !fill_tag_wr_r && late) begin
+          rw_expect   = 1'b1;
+          rw_set      = set;
+          rw_way      = way;
+          rw_tag      = fill_tag_wr_tag;
+          rw_deadline = cycle + 40;
         end
-        lost_join = !abort_now && !fill_tag_wr_r && late_mark;
       end
       tx_mark.delete({fill_tag_wr_tag, fill_tag_wr_set});
       id = -1;
@@ -1254,7 +1271,8 @@ module tb_miss_bench
       end
       tx_snapshot.delete();
     end
-    lost_join_q = lost_join;
+    // an abort drops a second write still waiting for its grant
+    if (abort_now) rw_expect = 1'b0;
   endfunction
 
   // home node send side
@@ -1360,7 +1378,8 @@ module tb_miss_bench
       info = load_queue[0];
       way  = tm_find(info.line);
       // the fill engine's access holds the macro of its way, so a hit there waits
-      if ((way >= 0) && fill_resv_ways[way]) begin
+      // rb_force stands for a load served from the row buffer, which needs no macro
+      if ((way >= 0) && fill_resv_ways[way] && !rb_force) begin
         stat_held_loads++;
       end else if (way >= 0) begin
         void'(load_queue.pop_front());
@@ -1508,7 +1527,7 @@ module tb_miss_bench
 
   function automatic void randomize_grants();
     tag_rd_free <= chance(tag_gnt_pct);
-    tag_wr_free <= chance(tag_gnt_pct);
+    tag_wr_free <= !tag_wr_block && chance(tag_gnt_pct);
     // the snoop reads the way of the next fill access as often as it refused the grant
     begin
       bit collide;
@@ -1678,6 +1697,8 @@ module tb_miss_bench
     hn_ack_delay      = 6;
     hn_credit_delay   = 3;
     tag_gnt_pct       = 80;
+    tag_wr_block      = 1'b0;
+    rb_force          = 1'b0;
     data_gnt_pct      = 80;
     comp_ack_pct      = 80;
     fill_rsp_pct      = 80;
@@ -2425,6 +2446,75 @@ module tb_miss_bench
   // An errored upgrade that drops a read-set copy aborts with a capacity request. There is
   // no request once an abort has cleared R, when an abort takes the cycle of the drop, or
   // while victim_hold marks the commit cycles.
+  // A transactional load that joins in the cycle of the tag write is not in its R bit,
+  // which was taken the cycle before, so the row is written a second time with R.
+  task automatic test_late_mark();
+    line_t line;
+    int lost;
+    int aborts;
+    int start;
+    $display("[%s %0d] test_late_mark", Name, cycle);
+    busy_pct     = 0;
+    hold_pct     = 0;
+    tag_gnt_pct  = 100;
+    tag_wr_block = 1'b1;
+    line = make_line(4100, 30);
+    tx_begin();
+    push_load(line, 0, 8'h00, 1'b0);
+    start = cycle;
+    while (!dut.u_fill.tw_req_q) begin
+      @(posedge clk);
+      if (cycle - start > 2000) fail("test setup: no tag write offered");
+    end
+    lost   = stat_lost_r;
+    aborts = stat_aborts;
+    push_load(line, 1, 8'h00, 1'b1);
+    tag_wr_block = 1'b0;
+    wait_idle(2000, "late mark");
+    if (stat_lost_r != lost + 1) fail("test setup: the load did not join in the tag write cycle");
+    if (stat_aborts != aborts || !tx_active) fail("late mark aborted the transaction");
+    if (tm_find(line) < 0 || !tm_state[30][tm_find(line)].r) fail("late mark not in the line");
+    tx_abort_now();
+    wait_idle(200, "abort after the late mark");
+    default_knobs();
+  endtask
+
+  // A load served from the row buffer may set R on a victim in its judging cycle. The
+  // eviction still goes ahead and the transaction aborts with a capacity cause.
+  task automatic test_victim_touch();
+    int set = 34;
+    int victim;
+    int late;
+    int aborts;
+    int start;
+    $display("[%s %0d] test_victim_touch", Name, cycle);
+    busy_pct = 0;
+    hold_pct = 0;
+    for (int w = 0; w < NumWays; w++) preload(make_line(8200 + w, set), w, MesiE, pattern(make_line(8200 + w, set)));
+    tm_lru[set] = '0;
+    victim = plru_victim(tm_lru[set]);
+    tx_begin();
+    late   = stat_late_r_victims;
+    aborts = stat_capacity_aborts;
+    push_load(make_line(8300, set), 0, 8'h00, 1'b0);
+    start = cycle;
+    @(posedge clk);
+    #1;
+    while (2'(dut.u_fill.phase_q) != 2'd1) begin
+      @(posedge clk);
+      #1;
+      if (cycle - start > 500) fail("test setup: no judging cycle");
+    end
+    rb_force = 1'b1;
+    push_load(make_line(8200 + victim, set), 0, 8'h00, 1'b1);
+    @(posedge clk);
+    #1 rb_force = 1'b0;
+    wait_idle(2000, "victim touched in its judging cycle");
+    if (stat_late_r_victims != late + 1) fail("test setup: the victim was not touched in its judging cycle");
+    if (stat_capacity_aborts != aborts + 1) fail("R taken in the judging cycle raised no capacity abort");
+    default_knobs();
+  endtask
+
   task automatic test_read_set_error();
     line_t line;
     int errors;
@@ -2826,6 +2916,7 @@ module tb_miss_bench
     stat_busy_cycles     = 0;
     stat_r_victims       = 0;
     stat_held_loads      = 0;
+    stat_late_r_victims  = 0;
     stat_lost_r          = 0;
     for (int w = 0; w < NumWays; w++) begin
       for (int r = 0; r < DataMacroWords; r++) dm[w][r] = '0;
@@ -2856,6 +2947,8 @@ module tb_miss_bench
     test_victim_hold();
     test_tx_fill_error();
     test_read_set_error();
+    test_late_mark();
+    test_victim_touch();
     test_clean_copy();
     if (SigEnable) test_sig_victim();
     test_output_regs();
@@ -2879,8 +2972,8 @@ module tb_miss_bench
     $display("[%s] aborts %0d (capacity %0d, fill error %0d), clean copies %0d (dropped %0d, acknowledged %0d), WR_CLEAN %0d, signature inserts %0d, read-set victims %0d, busy drains %0d",
              Name, stat_aborts, stat_capacity_aborts, stat_error_aborts, stat_copies, stat_copy_drops,
              stat_clean_acks, stat_wr_cleans, stat_sig_inserts, stat_r_victims, stat_busy_cycles);
-    $display("[%s] loads held by a fill access %0d, install marks lost to the register %0d",
-             Name, stat_held_loads, stat_lost_r);
+    $display("[%s] loads held by a fill access %0d, second tag writes for a late mark %0d, victims with late R %0d",
+             Name, stat_held_loads, stat_lost_r, stat_late_r_victims);
     if ((stat_writebacks == 0) || (stat_upgrades == 0) || (stat_snoop_beats == 0) ||
         (stat_wb_reads == 0) || (stat_hold_cycles == 0) || (stat_free_acks == 0) ||
         (stat_copies == 0) || (stat_copy_drops == 0) || (stat_clean_acks == 0) ||
