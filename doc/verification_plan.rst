@@ -101,8 +101,10 @@ Plain path
    * - ``reset_mid_traffic``
      - Reset with every channel busy, at many points. In every third trial
        the home node also probes pool lines in the last six cycles before
-       the reset, so snoops are queued and sent across it. No response after
-       reset for a request before it. Traffic resumes cleanly.
+       the reset, so snoops are queued and sent across it, and in another
+       third the core loads lines outside the pool, so read requests are
+       sent up to the reset. No response after reset for a request before
+       it. Traffic resumes cleanly.
      -
      - exists
    * - ``reset_lost_data``

@@ -1912,7 +1912,9 @@ task automatic test_reset_mid_traffic();
   int unsigned burst_loads;
   int unsigned burst_stores;
   int unsigned quiet;
+  int unsigned misses;
   names = '{"REQ", "DAT in", "DAT out", "SNP", "RSP"};
+  misses = 0;
   for (int c = 0; c < 5; c++) begin
     busy_at_reset[c] = 0;
     valid_at_reset[c] = 0;
@@ -1948,7 +1950,12 @@ task automatic test_reset_mid_traffic();
     start = cycle;
     while (cycle - start < 64'(offset)) begin
       while (u_core.load_queue.size() + u_core.store_queue.size() < 32) begin
-        if (chance(450)) u_core.load(dw_at(pool[urange(0, pool.size() - 1)], urange(0, 7)), random_be());
+        // every third trial loads lines outside the pool, each once, so misses keep REQ sending
+        // read requests up to the reset
+        if (trial % 3 == 2) begin
+          u_core.load(dw_at(set_line(misses % 16, 32 + misses / 16), 0));
+          misses++;
+        end else if (chance(450)) u_core.load(dw_at(pool[urange(0, pool.size() - 1)], urange(0, 7)), random_be());
         else u_core.store(dw_at(pool[urange(0, pool.size() - 1)], urange(0, 7)), random_be());
       end
       // In every third trial the home node also probes pool lines in the last six cycles, so that
