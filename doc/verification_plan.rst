@@ -1339,6 +1339,20 @@ now counts the rows read for each snoop and compares the busy flag with the
 line reads its scoreboard held in the previous cycle. Both rows were killed on
 the next run.
 
+When the drain queue replaced D2, four rows lost their lines and were moved
+to the lines that took over their function, with the same operator: m06 to
+the row-buffer update by write port 0 of ``adl_data``, m29 to the merge of
+the two reservation vectors there, m37 to the gang invalidate of a
+transactional drain write in ``adl_tag``, and m25 to the busy flag of the
+drain with the queue, whose waiver rests on the busy proof over the queue.
+The rows whose text moved in ``adl_tag`` and ``adl_snoop`` were given their
+new line numbers. Of these rows and the other rows of ``adl_pipe`` and
+``adl_data``, m02, m04, m06 to m09, m14, m16, m17, m23, m24, m29, m37 and
+m70 were run again (``bash dv/mutants/run.sh`` with their ids) and killed,
+and m25 survived as waived. The 21 rows of ``adl_tag`` and ``adl_snoop``
+whose lines moved (m13, m15, m30, m44 to m48, m54, m56, m58, m59, m61, m63 to
+m65, m67, m72, m74, m77 and m78) were run again the same way and killed.
+
 Every row names a unit testbench except m10, so the table needs no top-level
 build beyond that one.
 
