@@ -319,8 +319,8 @@ A code review of the complete block, both builds, found the cases below.
        an entry turned away for a clean copy, so the bound stores drain,
        COMP_ACK leaves and the MSHRs free.
      - built
-     - ``random_plain`` (seed 5, both builds, coverage build); no directed
-       test yet
+     - ``random_plain`` (seed 5, both builds, coverage build),
+       ``drain_miss_full_rest``
 
 Review of the drain-queue and timing revision
 =============================================

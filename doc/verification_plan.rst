@@ -475,6 +475,18 @@ at most five cycles after the cycle in which it entered C1.
        reread hold the committed stores.
      -
      - exists
+   * - ``drain_miss_full_rest``
+     - Every fill is held at the home node. Stores to three rows of a line
+       that a peer owns join the core's RD_SHARED of it, two full-row store
+       misses and five load misses take the other MSHRs, and a load of a
+       ninth line waits for one. The S fill gives its MSHR to that line, so
+       the three stores are turned away on every pass. The fills of the two
+       store misses then take both fill buffers ahead of the load fills.
+       Each COMP_ACK must follow its fill within 32 cycles, the RD_UNIQUE of
+       the S line must follow the first freed MSHR within 20 cycles, and the
+       core and a peer read the three lines back.
+     -
+     - exists
 
 Unit testbenches
 ----------------

@@ -917,6 +917,238 @@ task automatic test_tx_commit_vs_queued_write();
   finish_test();
 endtask
 
+// COMP_ACK on RSP out, matched to its line by the MSHR id of the read
+typedef struct {
+  int unsigned     id;
+  line_t           line;
+  longint unsigned at;
+} seen_comp_ack_t;
+
+seen_comp_ack_t seen_comp_acks[$];
+
+always @(posedge clk) begin
+  if (rst_n && rsp_valid && rsp.op == RspCompAck) begin
+    seen_comp_acks.push_back('{id: 32'(rsp.id), line: seen_mshr_line.exists(int'(rsp.id)) ? seen_mshr_line[int'(rsp.id)] : '0,
+                               at: cycle});
+  end
+end
+
+function automatic int comp_ack_of(line_t line, longint unsigned from);
+  /*verilator unroll_disable*/
+  foreach (seen_comp_acks[i]) if (seen_comp_acks[i].line == line && seen_comp_acks[i].at >= from) return i;
+  return -1;
+endfunction
+
+// The two fills may install one after the other, each with a tag read, four row writes and the
+// tag write, which is 16 cycles with the fill-buffer register. Each resting entry takes D0 at
+// most once in ten cycles, so the two released full rows pass D0 to D2 within 8 cycles, and
+// COMP_ACK leaves from a register. That is 26 cycles, and the bound allows 32.
+localparam int unsigned FillToCompAck = 32;
+
+// From a freed MSHR, a resting entry waits at most seven cycles, passes D0 and D1 and its
+// RD_UNIQUE leaves through the REQ register, which is 11 cycles, and the bound allows 20.
+localparam int unsigned FreeToUpgrade = 20;
+
+// lets a held fill go
+function automatic bit release_fill(line_t line);
+  bit found;
+  found = 1'b0;
+  /*verilator unroll_disable*/
+  for (int s = 0; s < $size(u_home.slots); s++) begin
+    if (u_home.slots[s].valid && u_home.slots[s].agent == AgentDut && u_home.slots[s].line == line) begin
+      u_home.slots[s].ready_at = cycle;
+      found = 1'b1;
+    end
+  end
+  return found;
+endfunction
+
+task automatic wait_comp_ack(line_t line, longint unsigned from, string what, output int index);
+  int fill;
+  int waited;
+  index = -1;
+  fill = -1;
+  waited = 0;
+  while (index < 0) begin
+    if (fill < 0) fill = fill_of(line, from);
+    index = comp_ack_of(line, from);
+    if (index >= 0) break;
+    if (fill < 0 && ++waited > 2000) fail($sformatf("%s: no fill of line 0x%h in 2000 cycles", what, line));
+    if (fill >= 0 && cycle > seen_fills[fill].at + 64'(FillToCompAck)) begin
+      u_home.dump();
+      fail($sformatf({"%s: no COMP_ACK for line 0x%h within %0d cycles of its fill in cycle %0d, so the stores",
+                      " bound to it did not drain"}, what, line, FillToCompAck, seen_fills[fill].at));
+    end
+    next_cycle();
+  end
+  if (fill < 0) fail($sformatf("%s: COMP_ACK for line 0x%h without a fill", what, line));
+  if (seen_fills[fill].state != MesiE) fail($sformatf("%s: setup: line 0x%h was granted %s, not E", what, line,
+                                                       seen_fills[fill].state.name()));
+  if (seen_comp_acks[index].at < seen_fills[fill].at) fail($sformatf("%s: COMP_ACK for line 0x%h before its fill", what, line));
+endtask
+
+// Review of the closure work, case 4: every MSHR is busy, both fill buffers hold E fills whose
+// COMP_ACK waits for the stores bound to them, and older stores of an S line are turned away by
+// the full miss unit on every pass. The turned-away entries must rest so the bound stores drain.
+task automatic test_drain_miss_full_rest();
+  line_t shared_line;
+  line_t queued_line;
+  line_t bound_lines[2];
+  line_t load_lines[$];
+  line_t stored[$];
+  line_data_t originals[$];
+  line_data_t expected;
+  longint unsigned start;
+  longint unsigned base_stores;
+  longint unsigned first_free;
+  longint unsigned upgrade_at;
+  longint unsigned queued_at;
+  int unsigned base_set;
+  int unsigned hold;
+  int first_store;
+  int acks[2];
+  int shared_fill;
+  int upgrade_ack;
+  int fill;
+  int first_load_fill;
+  string what;
+  bit missed;
+
+  u_home.credit_hold_permille = 0;
+  u_peer0.evict_permille = 0;
+  u_peer1.evict_permille = 0;
+  apply_reset(4);
+  wait_block_ready();
+  fixed_fill_latency(DrainFillLatency);
+
+  // lines of distinct sets, so every fill takes an invalid way without a victim
+  base_set = urange(0, NumSets - 16);
+  what = $sformatf("lines from set %0d", base_set);
+  shared_line = set_line(base_set, 1);
+  bound_lines = '{set_line(base_set + 1, 1), set_line(base_set + 2, 1)};
+  queued_line = set_line(base_set + 3, 1);
+  /*verilator unroll_disable*/
+  for (int i = 0; i < int'(Cfg.MshrEntries) - 3; i++) load_lines.push_back(set_line(base_set + 4 + 32'(i), 1));
+  hold = urange(30, 60);
+  stored = '{shared_line, bound_lines[0], bound_lines[1]};
+  /*verilator unroll_disable*/
+  foreach (stored[i]) originals.push_back(golden_line(stored[i]));
+
+  // a peer owns the line that the core will get in S
+  u_peer0.load(dw_at(shared_line, 0));
+  settle_all();
+
+  // Load misses take all MSHRs but two, and every fill is held. Stores to three rows of the
+  // shared line join its RD_SHARED and wait for it. Three entries are used so that turned-away
+  // entries alone can keep D0 busy.
+  u_home.miss_latency_min = 1_000_000;
+  u_home.miss_latency_max = 1_000_000;
+  start = cycle;
+  u_core.load(dw_at(shared_line, 7));
+  /*verilator unroll_disable*/
+  foreach (load_lines[i]) u_core.load(dw_at(load_lines[i], 32'(i) % 8));
+  wait_req(shared_line, ReqRdShared, start, what);
+  /*verilator unroll_disable*/
+  foreach (load_lines[i]) wait_req(load_lines[i], ReqRdShared, start, what);
+  first_store = u_core.store_log.size();
+  base_stores = u_core.stores_accepted;
+  /*verilator unroll_disable*/
+  for (int row = 0; row < 3; row++) u_core.store(dw_at(shared_line, 2 * 32'(row)), 8'h01 << urange(0, 7));
+  wait_stores(base_stores + 3);
+  idle_cycles(16);
+
+  // two full rows drain at once, miss and take the last two MSHRs
+  /*verilator unroll_disable*/
+  foreach (bound_lines[i]) begin
+    u_core.store(dw_at(bound_lines[i], 4 * 32'(i)));
+    u_core.store(dw_at(bound_lines[i], 4 * 32'(i) + 1));
+  end
+  wait_req(bound_lines[0], ReqRdUnique, start, what);
+  wait_req(bound_lines[1], ReqRdUnique, start, what);
+
+  // a load of one more line waits for an MSHR
+  u_core.load(dw_at(queued_line, 3));
+  idle_cycles(16);
+  if (count_reqs(queued_line, ReqRdShared, start) != 0) fail($sformatf("%s: setup: a ninth line got an MSHR", what));
+
+  // The S grant frees the shared line's MSHR at once, and the waiting load line takes it. The
+  // three stores then need an RD_UNIQUE each pass and are turned away.
+  if (!release_fill(shared_line)) fail($sformatf("%s: setup: RD_SHARED of the shared line not held", what));
+  wait_req(queued_line, ReqRdShared, start, what);
+  queued_at = first_req_at(queued_line, ReqRdShared, start);
+  shared_fill = fill_of(shared_line, start);
+  if (shared_fill < 0 || seen_fills[shared_fill].state != MesiS) begin
+    fail($sformatf("%s: setup: the shared line was not granted S", what));
+  end
+  u_core.load(dw_at(shared_line, 0));
+  u_core.load(dw_at(shared_line, 5));
+  idle_cycles(hold);
+  if (count_reqs(shared_line, ReqRdUnique, start) != 0) begin
+    fail($sformatf("%s: setup: the S line sent RD_UNIQUE while every MSHR should have been busy", what));
+  end
+
+  // The bound fills go first and take both fill buffers. The load fills follow a cycle later
+  // and wait for a fill credit, which comes back only after a COMP_ACK.
+  /*verilator unroll_disable*/
+  foreach (bound_lines[i]) if (!release_fill(bound_lines[i])) fail($sformatf("%s: setup: RD_UNIQUE not held", what));
+  next_cycle();
+  /*verilator unroll_disable*/
+  foreach (load_lines[i]) if (!release_fill(load_lines[i])) fail($sformatf("%s: setup: RD_SHARED not held", what));
+  if (!release_fill(queued_line)) fail($sformatf("%s: setup: RD_SHARED of the waiting line not held", what));
+  fixed_fill_latency(DrainFillLatency);
+
+  /*verilator unroll_disable*/
+  foreach (bound_lines[i]) wait_comp_ack(bound_lines[i], start, what, acks[i]);
+  first_free = seen_comp_acks[acks[0]].at;
+  if (seen_comp_acks[acks[1]].at < first_free) first_free = seen_comp_acks[acks[1]].at;
+
+  // the S-line stores take the first free MSHR on their next pass, and the E fill waits for them
+  while (first_req_at(shared_line, ReqRdUnique, start) == 0) begin
+    if (cycle > first_free + 64'(FreeToUpgrade)) begin
+      u_home.dump();
+      fail($sformatf("%s: no RD_UNIQUE of the S line within %0d cycles of the first freed MSHR (COMP_ACK in cycle %0d)",
+                     what, FreeToUpgrade, first_free));
+    end
+    next_cycle();
+  end
+  upgrade_at = first_req_at(shared_line, ReqRdUnique, start);
+  wait_comp_ack(shared_line, upgrade_at, what, upgrade_ack);
+  settle_all();
+  u_core.control(CtrlFence);
+  settle_all();
+
+  // both fill buffers held the bound fills until the first COMP_ACK
+  first_load_fill = -1;
+  /*verilator unroll_disable*/
+  foreach (load_lines[i]) begin
+    fill = fill_of(load_lines[i], start);
+    if (fill < 0) fail($sformatf("%s: no fill for the load of line 0x%h", what, load_lines[i]));
+    if (first_load_fill < 0 || seen_fills[fill].at < seen_fills[first_load_fill].at) first_load_fill = fill;
+  end
+  if (seen_fills[first_load_fill].at <= first_free) begin
+    fail($sformatf("%s: setup: a load fill arrived in cycle %0d, before the first COMP_ACK in cycle %0d", what,
+                   seen_fills[first_load_fill].at, first_free));
+  end
+
+  // loads were checked by the reference model as they were answered, the stored lines are read back
+  /*verilator unroll_disable*/
+  foreach (stored[i]) begin
+    expected = with_stores(stored[i], originals[i], first_store);
+    core_sees(stored[i], expected, what, missed);
+    if (missed) fail($sformatf("%s: stored line 0x%h was no longer in the cache", what, stored[i]));
+    peer_sees(1, stored[i], expected, what);
+  end
+  info($sformatf({"%s: waiting line took the freed MSHR %0d cycles after the S fill, fills held %0d cycles more;",
+                  " COMP_ACK %0d and %0d cycles after the bound fills, first load fill %0d cycles after the first",
+                  " COMP_ACK, RD_UNIQUE of the S line %0d cycles after it, its COMP_ACK %0d cycles after its fill"},
+                 what, queued_at - seen_fills[shared_fill].at, hold,
+                 seen_comp_acks[acks[0]].at - seen_fills[fill_of(bound_lines[0], start)].at,
+                 seen_comp_acks[acks[1]].at - seen_fills[fill_of(bound_lines[1], start)].at,
+                 seen_fills[first_load_fill].at - first_free, upgrade_at - first_free,
+                 seen_comp_acks[upgrade_ack].at - seen_fills[fill_of(shared_line, upgrade_at)].at));
+  finish_test();
+endtask
+
 `ADL_TEST(drain_random_pressure, test_drain_random_pressure())
 `ADL_TEST(load_vs_one_way_stores, test_load_vs_one_way_stores())
 `ADL_TEST(drain_lookup_vs_invalidation, test_drain_lookup_vs_invalidation())
@@ -928,3 +1160,4 @@ endtask
 `ADL_TEST(drain_same_row_pair, test_drain_same_row_pair())
 `ADL_TEST(tx_abort_full_buffer, test_tx_abort_full_buffer())
 `ADL_TEST(tx_commit_vs_queued_write, test_tx_commit_vs_queued_write())
+`ADL_TEST(drain_miss_full_rest, test_drain_miss_full_rest())
