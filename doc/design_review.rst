@@ -381,7 +381,8 @@ that they reach each case in the in-order drain and in the queue.
      - planned
      - ``drain_lookup_vs_invalidation``, ``victim_vs_queued_write``,
        ``fill_vs_queued_entry``, ``make model`` (``pipe-queue`` passes,
-       ``pipe-queue-d1-broken`` fails as expected)
+       ``pipe-queue-d1-broken`` fails as expected), ``tb_dqueue`` (no
+       queued write in the cycle of an event or an abort)
    * - DR17
      - A plain full-row entry of an E line is queued when a SNP_INVAL
        reaches S1. S1 sees a clean line and decides on no data, while the
@@ -407,7 +408,8 @@ that they reach each case in the in-order drain and in the queue.
        the row.
      - planned
      - ``drain_row_buffer_pair``, ``drain_same_row_pair``, ``make model``
-       (``pipe-queue-row-order-broken`` fails as expected)
+       (``pipe-queue-row-order-broken`` fails as expected), ``tb_dqueue``
+       (row order in the queue)
 
 The reviewer also asked the specification of the queue to state three
 points: that a queued write in an abort cycle sets no W after the gang

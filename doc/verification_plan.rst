@@ -540,6 +540,18 @@ with expected values from a small model of the unit's rules in
        outside the RTL, inserts dropped in a clearing cycle or with the
        gated clock stopped.
      - exists
+   * - ``tb_dqueue``
+     - ``adl_pipe_dqueue`` against a model of its issue rule: two writes
+       and two reads a cycle on distinct ways outside the reservations, age
+       order and the order of entries of one row, the load against
+       candidates on its way with urgency after four lost cycles and
+       pressure, the merged row of a read, cancellation by S2, victim
+       invalidation, fill install and abort with no write in that cycle,
+       and the ``free``, ``retry`` and ``queued`` bits. Directed cases and
+       60,000 random cycles in three mixes, every output compared in every
+       cycle, at least twelve checks a cycle, and every counted case must
+       occur.
+     - exists
    * - ``tb_regs``
      - Register map against the C header (parsed as text and compiled),
        access types, ``pslverr_o``, counting, clear and saturation of the

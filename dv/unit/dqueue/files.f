@@ -1,0 +1,2 @@
+rtl/adl_pkg.sv
+rtl/adl_pipe_dqueue.sv
