@@ -695,8 +695,10 @@ module adl_miss_fill
         alloc_line_q  <= victim_line;
         alloc_clean_q <= Cfg.SigEnable && victim_state.r;
       end
-      // an insert after the abort edge would belong to no transaction
-      insert_q <= eng_go && Cfg.SigEnable && evict_valid && victim_state.r && !tx_abort_i;
+      // An insert after the abort edge or the commit's clear would belong to no
+      // transaction. In the first commit cycle it would land on the clear and be dropped.
+      insert_q <= eng_go && Cfg.SigEnable && evict_valid && victim_state.r && !tx_abort_i &&
+                  !victim_hold_i;
     end
   end
 
@@ -715,7 +717,7 @@ module adl_miss_fill
   logic            rw_start;
 
   assign done_install = tw_req_q && !rw_pend_q && fill_tag_wr_gnt_i;
-  assign rw_start     = done_install && !tw_r_q && !tx_abort_i &&
+  assign rw_start     = done_install && !tw_r_q && !tx_abort_i && !victim_hold_i &&
                         (mshr_txld_now_i[tag_mshr] || fill_state_i[tag_fb][tag_way].r);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -730,8 +732,9 @@ module adl_miss_fill
       rw_read_q  <= 1'b0;
       rw_fb_q    <= '0;
     end else begin
-      rw_pend_q <= rw_start || (rw_pend_q && !(!rw_read_q && fill_tag_wr_gnt_i) && !tx_abort_i);
-      rw_read_q <= rw_start || (rw_read_q && !fill_tag_rd_gnt_i && !tx_abort_i);
+      rw_pend_q <= rw_start ||
+                   (rw_pend_q && !(!rw_read_q && fill_tag_wr_gnt_i) && !tx_abort_i && !victim_hold_i);
+      rw_read_q <= rw_start || (rw_read_q && !fill_tag_rd_gnt_i && !tx_abort_i && !victim_hold_i);
       if (!rw_pend_q) begin
         rw_fb_q    <= tag_fb;
         tw_req_q   <= tw_req_q ? !fill_tag_wr_gnt_i :
@@ -746,7 +749,8 @@ module adl_miss_fill
   end
 
   // a way left invalid by its victim has R clear
-  assign tw_r                = !tx_abort_i &&
+  // R taken in a commit cycle would be written after the clear
+  assign tw_r                = !tx_abort_i && !victim_hold_i &&
                                (mshr_txld_now_i[tag_mshr] || fill_state_i[tag_fb][tag_way].r);
 
   assign fill_tag_wr_req_o   = tw_req_q || (rw_pend_q && !rw_read_q);

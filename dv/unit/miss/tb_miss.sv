@@ -550,6 +550,8 @@ module tb_miss_bench
   bit                         marked_q1;
   bit                         marked_q2;
   bit                         hold_q1;
+  bit                         hold_last;
+  bit                         hold_prev;
   bit                         active_q1;
   logic       [SetWidth-1:0]  victim_set_q1;
   logic       [ NumWays-1:0]  busy_q1;
@@ -647,6 +649,8 @@ module tb_miss_bench
     marked_q1              = 1'b0;
     marked_q2              = 1'b0;
     hold_q1                = 1'b0;
+    hold_last              = 1'b0;
+    hold_prev              = 1'b0;
     active_q1              = 1'b0;
     victim_set_q1          = '0;
     busy_q1                = '0;
@@ -1102,6 +1106,9 @@ module tb_miss_bench
     end
     block_load  = 1'b0;
     block_drain = 1'b0;
+    // the registered decisions of the last cycle saw the hold of that cycle
+    hold_prev   = hold_last;
+    hold_last   = victim_hold;
 
     // Victims never hold W, nor R in the base build, nor an unacknowledged clean copy.
     // The same port drops the S copy of an errored upgrade, which may hold R. Losing R
@@ -1133,7 +1140,7 @@ module tb_miss_bench
       end else if (victim_state.r && tx_active && !victim_hold && !abort_now) begin
         expect_error_abort = 1'b1;
       end
-      if (sig_insert_valid != (SigEnable && !error_drop && victim_state.r && !late_r)) begin
+      if (sig_insert_valid != (SigEnable && !error_drop && victim_state.r && !late_r && !hold_prev)) begin
         fail("signature insert does not match the eviction of a read-set line");
       end
       if (sig_insert_valid) begin
@@ -1213,11 +1220,11 @@ module tb_miss_bench
         late  = (tx_mark.exists(key) && (mark_cycle[key] >= cycle - 1)) ||
                 ((tm_state[set][way].mesi != MesiI) && tm_state[set][way].r &&
                  (r_cycle[set][way] >= cycle - 1));
-        expect_r = early;
+        expect_r = early && !hold_prev;
         if (!abort_now && (fill_tag_wr_r != expect_r)) begin
           fail($sformatf("r bit of the install is %0b, expected %0b", fill_tag_wr_r, expect_r));
         end
-        if (!abort_now && !fill_tag_wr_r && late) begin
+        if (!abort_now && !victim_hold && !fill_tag_wr_r && (early || late)) begin
           rw_expect   = 1'b1;
           rw_set      = set;
           rw_way      = way;
@@ -1271,8 +1278,8 @@ module tb_miss_bench
       end
       tx_snapshot.delete();
     end
-    // an abort drops a second write still waiting for its grant
-    if (abort_now) rw_expect = 1'b0;
+    // an abort or a commit cycle drops a second write still waiting for its grant
+    if (abort_now || victim_hold) rw_expect = 1'b0;
   endfunction
 
   // home node send side
