@@ -20,7 +20,6 @@ module adl_pipe_dqueue
     input  logic [    RowBytes-1:0] enq_mask_i,
     input  logic [     RowBits-1:0] enq_data_i,
     output logic [   RoomWidth-1:0] room_o,
-    output logic [   RoomWidth-1:0] room_next_o,
 
     // way owners of this cycle
     input  logic [NumWays-1:0] snp_resv_ways_i,
@@ -327,7 +326,6 @@ module adl_pipe_dqueue
   end
 
   assign room_o = room;
-  assign room_next_o = room + RoomWidth'(write_valid_o[0]) + RoomWidth'(write_valid_o[1]);
 
   // snoop match
   always_comb begin

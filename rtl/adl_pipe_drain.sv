@@ -123,27 +123,25 @@ module adl_pipe_drain
   logic [SetWidth-1:0] d1_set_q;
 
   logic [RoomWidth-1:0] room;
-  logic [RoomWidth-1:0] room_next;
   logic [QueueSlots-1:0] slot_valid;
   logic [QueueSlots-1:0][LineAddrWidth-1:0] slot_line;
   logic queue_busy;
 
   // d0: tag copy 1 read
-  // D0 picks only while the queue can take the entries in D0 and D1 and the
-  // new one, so a D1 hit never waits for a slot. The slots that this cycle's
-  // writes free count as well, which keeps the room at least the number of
-  // entries in D0 and D1 and lets a partial store stream pick every cycle. It
-  // puts the load's hit way in front of the pick.
+  // D0 reads copy 1 only while the queue can take the entry in D1 and its own,
+  // so a D1 hit never waits for a slot. The check uses the room at the start
+  // of the cycle, which keeps the load's hit way out of the tag request, and
+  // D0 picks whenever it is free, so a picked entry waits in D0 for room.
   logic dr_tag_gnt;
   logic d0_advance;
-  logic [RoomWidth-1:0] room_needed;
+  logic d0_room;
 
-  assign room_needed = RoomWidth'(d0_valid_q) + RoomWidth'(d1_valid_q) + RoomWidth'(1);
-  assign dr_tag_req_o = d0_valid_q & ~tx_abort_i;
+  assign d0_room = room > RoomWidth'(d1_valid_q);
+  assign dr_tag_req_o = d0_valid_q & ~tx_abort_i & d0_room;
   assign dr_tag_set_o = entry_row_i[d0_entry_q][RowSelWidth+:SetWidth];
   assign dr_tag_gnt = ~snp_tag_req_i & ~fill_tag_wr_req_i & ~fill_tag_rd_req_i;
   assign d0_advance = dr_tag_req_o & dr_tag_gnt;
-  assign pick_ready_o = ~tx_abort_i & (~d0_valid_q | d0_advance) & (room_next >= room_needed);
+  assign pick_ready_o = ~tx_abort_i & (~d0_valid_q | d0_advance);
 
   // d1: compare, then queue or miss
   logic [RowAddrWidth-1:0] d1_row;
@@ -254,7 +252,6 @@ module adl_pipe_drain
       .enq_mask_i          (entry_mask_i[d1_entry_q]),
       .enq_data_i          (entry_data_i[d1_entry_q]),
       .room_o              (room),
-      .room_next_o         (room_next),
       .snp_resv_ways_i     (snp_resv_ways_i),
       .fill_resv_ways_i    (fill_resv_ways_i),
       .ld_req_i            (ld_data_req_i),
@@ -365,10 +362,9 @@ module adl_pipe_drain
   assert property (@(posedge clk_i) disable iff (!rst_ni) d1_go |-> room != '0)
   else $error("d1 hit found the queue full");
 
-  a_room_covers_stages :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   room >= RoomWidth'(d0_valid_q) + RoomWidth'(d1_valid_q))
-  else $error("queue room below the entries in d0 and d1");
+  a_room_covers_d1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) room >= RoomWidth'(d1_valid_q))
+  else $error("queue room below the entry in d1");
 
   a_no_request_on_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -462,8 +458,7 @@ module adl_pipe_drain
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     d1_valid_q && snp_s2_valid_i && snp_s2_set_i == d1_set && d1_way_hot[snp_s2_way_i]);
 
-  c_pick_held_by_room :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_valid_i && !tx_abort_i && (!d0_valid_q || d0_advance) && room_next < room_needed);
+  c_tag_read_held_by_room :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) d0_valid_q && !tx_abort_i && !d0_room);
 
 endmodule
