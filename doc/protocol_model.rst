@@ -33,8 +33,10 @@ Variable          Default       Use
 ``MODEL_BUILD``   build/model   Folder for the generated models and logs
 ================= ============= ====================================================
 
-With the defaults every configuration except ``tx-full`` is run, each within 300 seconds. ``pipe-queue-tx`` took 221 s of its 300 s, so it is the first to cut down further if
-the model grows.
+With the defaults every configuration except ``tx-full`` is run, each within 300 seconds.
+``pipe-queue-tx`` took 232 s of its 300 s, and a run of it beside another model run
+stopped at its limit with 1,210,000 of its 1,272,358 states reached, so it is the first
+to cut down further if the model grows.
 ``tx-full`` is run on its own with ``make model MODEL_TIMEOUT=3600 MODEL_CONFIGS=tx-full``.
 
 The fabric and transaction models share their message types, credit counts, home node and
@@ -91,6 +93,7 @@ pipe-as-specified             pipeline     as ``pipe``, and an abort that drops 
 pipe-queue                    drain queue  no transactions                                   pass
 pipe-queue-tx                 drain queue  no victims, no SNP_SHARED, urgent after one lost     pass
                                            cycle
+pipe-queue-room               drain queue  as ``pipe-queue``, and one queue entry            pass
 pipe-queue-row-order-broken   drain queue  as ``pipe-queue``, and a younger entry of a row   fails (lost store)
                                            reads before the older has written (seeded)
 pipe-queue-snoop-match-broken drain queue  as ``pipe-queue``, and a plain match in S1 does   fails (L2 old)
@@ -502,11 +505,13 @@ Part             Model
 ================ ==========================================================================
 Store            A store writes one or both byte groups of a row. It merges into the
                  entry of its row that D0 has not yet picked, or takes a free entry. An
-                 entry that D0 has picked never takes a merge again, also after its queue
-                 entry is cancelled.
+                 entry that D0 has picked never takes a merge again, also while it waits
+                 in D0 and after its queue entry is cancelled.
 D0               The oldest entry that is not waiting on an MSHR and not in D0, D1 or the
-                 queue, picked only while the queue can take every entry in D0 and D1
-                 and the new one. Held when the snoop lookup or a fill takes tag copy 1.
+                 queue, picked whenever D0 is free. It reads tag copy 1 and moves to D1
+                 only while the free queue slots at the start of the cycle exceed the
+                 entries in D1. Held as well when the snoop lookup or a fill takes tag
+                 copy 1.
 D1               Compare, with the S2 outcome and the victim invalidation of the same
                  cycle applied. An E or M hit enters the queue, and the other outcomes
                  are those of the pipeline model.
@@ -567,10 +572,13 @@ Transactions                                 A transactional drain writes only w
                                              empty store buffer, so a queued transactional
                                              write after the commit would fail the same
                                              check.
+Queue room                                   A D1 hit finds a free queue slot at the start
+                                             of its cycle.
 Replay bound                                 A load that has replayed twice never loses its
                                              way to a drain.
 Drain progress                               An urgent drain loses its way to loads at most
-                                             twice (the number of queue entries) between two
+                                             as many times as the queue has entries (twice,
+                                             or once in ``pipe-queue-room``) between two
                                              cycles in which a snoop data read, fill or
                                              victim takes the way.
 Deadlock                                     Rumur deadlock check.
@@ -581,8 +589,9 @@ replayed twice going ahead of a queued drain, a row taken from the row buffer wi
 entry of its row queued, a plain queued write in the S1 cycle of its line, a queued write
 with a younger entry of its row queued, a queued drain cancelled by S2, a victim of a way
 with a queued drain, a D1 compare that applies an event of its cycle, a plain match that
-makes a snoop of an E line take data, and, with transactions, the conflicts of S1 by load
-and drain match, a commit of written lines and an abort with a full queue.
+makes a snoop of an E line take data, a D0 tag read held for queue room (with one queue
+entry), and, with transactions, the conflicts of S1 by load and drain match, a commit of
+written lines and an abort with a full queue.
 
 The queue model leaves out the following, in addition to what the pipeline model leaves
 out.
@@ -590,8 +599,15 @@ out.
 * One line and one set. Two lines in one set always sit in different ways, so they never
   meet on a data way, and the second row of one line gives the collisions instead. The
   second line, a second set and other lines in the way are left to the victim parameter.
-* Two store-buffer and two queue entries instead of eight and four. The queue is never
-  full, so a D1 hit never waits for it.
+* Two store-buffer entries instead of eight, and two queue entries instead of four. With
+  two of each the room test of D0 never holds an entry, because the two entries cannot
+  fill the queue and also sit in D0 or D1. ``pipe-queue-room`` therefore sets
+  ``QueueEntries`` to 1, where D0 waits for room and the queue can be full, and checks
+  that a D1 hit always finds a free slot. Three covers need two queued entries (a load
+  that replayed twice going ahead of a queued drain, a row taken from the row buffer with
+  another entry of its row queued, a queued write with a younger entry of its row
+  queued), so they are not required with one queue entry and are required in the other
+  configurations.
 * A fill into a way with a queued entry is modelled, but it cannot happen while the
   other cancellations hold, because the way is freed only by an S2 or victim
   invalidation, which cancels the entry first.
@@ -617,14 +633,16 @@ Results
 -------
 
 ``make model MODEL_THREADS=2`` gave the results below, and ``tx-full`` was run on its own
-with ``MODEL_TIMEOUT=3600``. Times are the wall-clock seconds of the model run alone,
-without translation and compilation, on a machine shared with other jobs (load average
-between about 14 and 24 on eight cores, so a run got between one and two cores). Every
-state is stored in full, so no state can be missed and the results carry no omission
-probability. A configuration that fails stops at its first error, so its state count
-depends on the order in which the threads reach the error. The last column names what a
-run cuts beyond the sizes and omissions of its model, which are given in the section of
-each model.
+with ``MODEL_TIMEOUT=3600``. The rows of the pipeline and drain-queue models come from
+later runs of ``make model MODEL_THREADS=2`` with ``MODEL_CONFIGS`` naming those
+configurations, after the change of decision 13. Times are the wall-clock seconds of the
+model run alone, without translation and compilation, on a machine shared with other
+jobs (load average between about 12 and 24 on eight cores, so a run got between one and
+two cores). Every state is stored in full, so no state can be missed and the results
+carry no omission probability. A configuration that fails stops at its first error, so
+its state count depends on the order in which the threads reach the error. The last
+column names what a run cuts beyond the sizes and omissions of its model, which are given
+in the section of each model.
 
 .. list-table::
    :header-rows: 1
@@ -674,42 +692,48 @@ each model.
      - Nothing beyond the transaction model, which leaves out a second MSHR, write-back entry and REQ credit per L1, dirty victims, the separate snoop data beat, fill errors on RD_SHARED, the cycles of commit and abort, nesting and the adl-sig build.
    * - pipe
      - 293,339
-     - 38
+     - 37
      - no error
      - Deadlock and serializable commits of one L1, cycle by cycle, against the snoops, fills and writes of its peers.
      - Progress, load replay, SNP_SHARED, a second store-buffer entry, fill errors and victims. The peers are rules without state of their own.
    * - pipe-as-specified
-     - 160,387
-     - 19
+     - 55,289
+     - 5
      - deadlock, as expected (case 5)
      - That the deadlock check fails on the specification before decision 10.
      - It is not a result for the design.
    * - pipe-queue
      - 547,478
-     - 103
+     - 153
      - no error
      - Ownership, data per byte group, row order, the replay bound, the urgent-drain bound and deadlock of the drain queue, with victims and SNP_SHARED.
-     - Transactions, a second line and set, a queue and store buffer of more than two entries, the pressure rule and the tag copy 1 waiting rule.
+     - Transactions, a second line and set, a queue and store buffer of more than two entries, so the room test of D0 never holds an entry, the pressure rule and the tag copy 1 waiting rule.
    * - pipe-queue-tx
      - 1,272,358
-     - 221
+     - 232
      - no error
      - As ``pipe-queue``, and transactional drains, conflicts by S1 match, the abort edge and the commit against the queue.
      - As ``pipe-queue``, and victims and SNP_SHARED. A drain is urgent after one lost cycle.
+   * - pipe-queue-room
+     - 567,670
+     - 114
+     - no error
+     - As ``pipe-queue`` with one queue entry, so D0 waits for room and the queue fills, and that a D1 hit always finds a free slot.
+     - As ``pipe-queue``, and the three covers that need two queued entries.
    * - pipe-queue-row-order-broken
-     - 42,931
-     - 3
+     - 12,113
+     - 1
      - lost store, as expected
      - That the data check fails when the younger entry of a row reads before the older has written (DR18).
      - It is not a result for the design.
    * - pipe-queue-snoop-match-broken
-     - 210,514
-     - 27
+     - 211,693
+     - 32
      - L2 old, as expected
      - That the snoop checks fail when a plain S1 match does not take data (DR17).
      - It is not a result for the design.
    * - pipe-queue-d1-broken
-     - 58,828
+     - 60,625
      - 4
      - write to a line not held in E or M, as expected
      - That the ownership check fails when D1 ignores the events of its cycle (DR16).
@@ -864,11 +888,15 @@ where the architecture leaves the choice open.
    resulting load replays then cost less than 0.005 loads a cycle, which keeps the random
    hit stream at 1.00 loads a cycle to two decimals, and the drain is still bounded behind
    a load stream on its way.
-#. D0 picks an entry only while the queue can take every entry in D0 and D1 and the new
-   one, so a D1 hit never waits for a queue entry. Of two drains on one way in a cycle the
-   older goes first. A store-buffer entry that D0 has picked never takes a merge again, also
-   after its queue entry is cancelled, because a store merged into it would become older
-   than a younger entry of its row.
+#. D0 picks an entry whenever it is free, and it reads tag copy 1, which moves its entry
+   to D1, only while the free queue slots at the start of the cycle exceed the number of
+   entries in D1. Only a D1 hit takes a slot, so the next cycle starts with at least one
+   free slot for the entry that moves, and a D1 hit never waits for a slot. The test uses the room from flops and leaves out the slots that the writes of
+   the cycle free, to keep the load's hit way out of the tag request. Of two drains on one
+   way in a cycle the older goes first. A store-buffer entry that D0 has picked never takes
+   a merge again, also while it waits in D0 for room and after its queue entry is
+   cancelled, because a store merged into it would become older than a younger entry of
+   its row.
 
 The pipeline model also takes the following timing where the microarchitecture chapter is
 silent, and its results hold for this timing.

@@ -131,7 +131,7 @@ ruleset coreOp : CoreOp; coreLine : Line; snoopIn : SnoopIn; snoopLine : Line;
       end;
     end;
 
-    drainAdvance(n, snoopIn, install);
+    drainAdvance(n, snoopIn, install, true);
 
     -- C1: compare; a line that S2 is invalidating counts as invalid, and a hit
     -- that loses its data way replays

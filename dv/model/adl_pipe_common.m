@@ -242,12 +242,12 @@ begin
 end;
 
 -- D0: tag copy 1 goes to the snoop lookup and the fill first
-procedure drainAdvance(var n : Block; snoopIn : SnoopIn; install : boolean);
+procedure drainAdvance(var n : Block; snoopIn : SnoopIn; install : boolean; room : boolean);
 begin
   clearDrain(n.d1);
   clearDrain(n.d0);
   if b.d0.valid then
-    if snoopIn = SnoopNone & !install then
+    if snoopIn = SnoopNone & !install & room then
       n.d1 := b.d0;
     else
       n.d0 := b.d0;

@@ -200,8 +200,9 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
     end;
     loadStays := loadHit & !loadReads;
     cover loadHit & taken[loadWay] & b.c1.replays = 1 "load loses its way to an urgent drain twice";
-    cover loadHit & b.c1.replays = 2 & loadReads
-          & exists e : Entry do b.sb[e].valid & b.sb[e].queued & b.sb[e].way = loadWay end
+    cover QueueEntries = 1
+          | (loadHit & b.c1.replays = 2 & loadReads
+             & exists e : Entry do b.sb[e].valid & b.sb[e].queued & b.sb[e].way = loadWay end)
           "load that replayed twice goes ahead of a queued drain";
 
     -- store-buffer search of the load, taken in its first C1 cycle and kept
@@ -230,10 +231,11 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
             for h : Half do
               if !entry.mask[h] then n.sb[e].merged[h] := Current; end;
             end;
-            cover b.rowValid & b.rowWay = entry.way & b.rowRow = entry.row
-                  & exists o : Entry do
-                      o != e & b.sb[o].valid & b.sb[o].queued & b.sb[o].line = l & b.sb[o].row = entry.row
-                    end
+            cover QueueEntries = 1
+                  | (b.rowValid & b.rowWay = entry.way & b.rowRow = entry.row
+                     & exists o : Entry do
+                         o != e & b.sb[o].valid & b.sb[o].queued & b.sb[o].line = l & b.sb[o].row = entry.row
+                       end)
                   "row taken from the row buffer with another entry of its row queued";
           else
             assert (b.lines[l].state = Exclusive | b.lines[l].state = Modified)
@@ -254,9 +256,11 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
               end;
             end;
             cover b.s1.valid & b.s1.line = l & !entry.tx "plain queued write in the S1 cycle of its line";
-            cover exists o : Entry do
-                    o != e & b.sb[o].valid & b.sb[o].queued & b.sb[o].line = l & b.sb[o].row = entry.row
-                  end "queued write with a younger entry of its row queued";
+            cover QueueEntries = 1
+                  | exists o : Entry do
+                      o != e & b.sb[o].valid & b.sb[o].queued & b.sb[o].line = l & b.sb[o].row = entry.row
+                    end
+                  "queued write with a younger entry of its row queued";
             n.lines[l].state := Modified;
             for h : Half do
               if entry.mask[h] then
@@ -377,6 +381,7 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
           assert lineValue(b, l) = Fresh "clean copy of an old or speculative value";
           n.clean[l].data := Fresh;
         elsif state = Exclusive | state = Modified then
+          assert queuedCount(b) < QueueEntries "D1 hit found the queue full";
           n.sb[e].queued := true;
           n.sb[e].way := b.lines[l].way;
           n.sb[e].haveRow := false;
@@ -388,7 +393,12 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
       end;
     end;
 
-    drainAdvance(n, snoopIn, install);
+    -- D0 reads copy 1 only while the room at the start of the cycle exceeds
+    -- the entries in D1
+    cover QueueEntries >= StoreEntries
+          | (b.d0.valid & snoopIn = SnoopNone & !install & !d0Room(b))
+          "D0 holds its tag read for queue room";
+    drainAdvance(n, snoopIn, install, d0Room(b));
 
     -- C1: a hit reads its row or replays, a miss goes to the MSHR
     clearLoad(n.c1);
@@ -504,9 +514,8 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
       end;
     end;
 
-    -- D0 pick for the next cycle: the oldest entry that may drain, while the
-    -- queue can take every entry in D0 and D1 and the new one
-    if !n.d0.valid & drainCount(n) < QueueEntries then
+    -- D0 pick for the next cycle: the oldest entry that may drain
+    if !n.d0.valid then
       for e : Entry do
         if n.sb[e].valid & !n.sb[e].waitMiss & !inDrain(n, e)
            & !exists o : Entry do

@@ -174,15 +174,24 @@ begin
   return (s.d0.valid & s.d0.entry = e) | (s.d1.valid & s.d1.entry = e) | s.sb[e].queued;
 end;
 
--- entries in D0, D1 and the queue
-function drainCount(s : Block) : 0 .. StoreEntries;
+-- occupied queue slots
+function queuedCount(s : Block) : 0 .. StoreEntries;
 var count : 0 .. StoreEntries;
 begin
   count := 0;
   for e : Entry do
-    if s.sb[e].valid & inDrain(s, e) then count := count + 1; end;
+    if s.sb[e].valid & s.sb[e].queued then count := count + 1; end;
   end;
   return count;
+end;
+
+function d0Room(s : Block) : boolean;
+begin
+  if s.d1.valid then
+    return queuedCount(s) + 1 < QueueEntries;
+  else
+    return queuedCount(s) < QueueEntries;
+  end;
 end;
 
 function olderOfRow(s : Block; e : Entry) : boolean;
