@@ -270,14 +270,13 @@ A code review of the complete block, both builds, found the cases below.
        to DR18) issues two reads and two writes a cycle on registered
        reservations and carries 1.00 loads and 0.84 stores per cycle
        (``make test``, ``random_hit_stream``). Each partial store holds a
-       slot for its read and its write, and D0 picks only while the queue
-       can take the entries in D0 and D1 and the new one, so a load masking
-       a candidate holds the next pick. With the room check moved from the
-       pick to the D0 tag read, which decision 13 of the protocol model does
-       not allow, the same stream carried 0.96 stores per cycle in a
-       ``make test`` run of a variant that is not committed. The stores
-       remain short of the target.
-     - open
+       slot for its read and its write, and a candidate that loses its way
+       to the load or a reservation keeps its slot, so the queue's room then
+       holds D0. A revision that picks whenever D0 is free and holds only
+       the copy 1 read for room (decision 13) carried the same 1.00 loads and
+       0.84 stores per cycle. The stores remain short of the target, listed
+       as a known issue.
+     - built, target missed
      - ``random_hit_stream``
    * - 2
      - A fill that grants S but installs E, or snoop data sent by a block

@@ -266,9 +266,11 @@ Drain pipeline
        makes the line M, sets W for a transactional store and frees the
        store-buffer entry.
 
-D0 picks an entry only while the queue can take every entry in D0 and D1 and
-the new one, counting the slots that the writes of the same cycle free, so a
-D1 hit never waits for a slot. A store-buffer entry that D0 has picked never
+D0 picks an entry whenever it is free, and it reads tag copy 1, which moves
+the entry to D1, only while the free slots at the start of the cycle exceed
+the entries in D1. Only a D1 hit takes a slot, so a D1 hit never waits for
+one, and the room check uses flops only, so the load's hit way does not reach
+the copy 1 request. A store-buffer entry that D0 has picked never
 takes a merge again, also after its queue entry is cancelled, because a store
 merged into it would become older than a younger entry of its row.
 
