@@ -72,15 +72,12 @@ module fv_single_writer_units
     input logic                     dr_d1_clean,
     input logic                     dr_d1_upgrade,
     input logic [     WayWidth-1:0] dr_d1_way,
-    input logic                     dr_write_valid,
-    input logic [     SetWidth-1:0] dr_write_set,
-    input logic [     WayWidth-1:0] dr_write_way,
-    input logic                     dr_write_tx,
-    input logic [     TagWidth-1:0] dr_d2_other_tag,
+    input logic                     dr_d1_go,
+    input logic [              1:0] dr_write_pick,
+    input logic [1:0][         1:0] dr_write_slot,
     input logic [      MshrNum-1:0] sb_mshr_wait,
 
     // data array, transaction control and signature
-    input logic               fill_data_gnt,
     input logic [RowBits-1:0] fill_data_rdata,
     input logic [RowBits-1:0] snp_data_rdata,
     input logic               tx_active,
@@ -109,8 +106,6 @@ module fv_single_writer_units
   adl_line_state_t [      NumWays-1:0]        ld_state;
   logic            [     SetWidth-1:0]        dr_d1_state_set;
   adl_line_state_t [      NumWays-1:0]        dr_d1_state;
-  logic            [     SetWidth-1:0]        dr_d2_state_set;
-  adl_line_state_t [      NumWays-1:0]        dr_d2_state;
   logic            [     SetWidth-1:0]        snp_state_set;
   adl_line_state_t [      NumWays-1:0]        snp_state;
   logic            [      FillNum-1:0][SetWidth-1:0] fill_state_set;
@@ -202,9 +197,17 @@ module fv_single_writer_units
   logic            [LineAddrWidth-1:0]        conflict_line;
   logic                                       conflict_pending;
 
-  logic                                       dr_d2_valid;
-  logic            [LineAddrWidth-1:0]        dr_d2_line;
-  logic                                       dr_d2_tx;
+  logic            [              1:0]        dr_write_valid;
+  logic            [              1:0][SetWidth-1:0] dr_write_set;
+  logic            [              1:0][WayWidth-1:0] dr_write_way;
+  logic            [              1:0]        dr_write_tx;
+  logic            [              3:0]        slot_valid_q;
+  logic            [              3:0][LineAddrWidth-1:0] slot_line_q;
+  logic            [              3:0][WayWidth-1:0] slot_way_q;
+  logic            [              3:0]        slot_tx_q;
+  logic                                       snp_data_req;
+  logic            [     WayWidth-1:0]        snp_data_way;
+  logic                                       snp_miss_valid;
 
   adl_tag #(
       .Cfg(Cfg)
@@ -216,8 +219,8 @@ module fv_single_writer_units
       .ld_state_o          (ld_state),
       .dr_d1_state_set_i   (dr_d1_state_set),
       .dr_d1_state_o       (dr_d1_state),
-      .dr_d2_state_set_i   (dr_d2_state_set),
-      .dr_d2_state_o       (dr_d2_state),
+      .dr_d2_state_set_i   ('0),
+      .dr_d2_state_o       (),
       .snp_state_set_i     (snp_state_set),
       .snp_state_o         (snp_state),
       .fill_state_set_i    (fill_state_set),
@@ -339,8 +342,11 @@ module fv_single_writer_units
       .fill_data_way_o     (fill_data_way),
       .fill_data_row_o     (fill_data_row),
       .fill_data_wdata_o   (fill_data_wdata),
-      .fill_data_gnt_i     (fill_data_gnt),
       .fill_data_rdata_i   (fill_data_rdata),
+      .fill_resv_ways_o    (),
+      .snp_data_req_i      (snp_data_req),
+      .snp_data_way_i      (snp_data_way),
+      .snp_miss_valid_i    (snp_miss_valid),
       .snp_miss_line_i     (snp_miss_line),
       .snp_wb_hit_o        (snp_wb_hit),
       .snp_wb_id_o         (snp_wb_id),
@@ -393,16 +399,17 @@ module fv_single_writer_units
       .snp_update_way_o  (snp_update_way),
       .snp_update_state_o(snp_update_state),
       .tag_starved_i     (tag_starved),
-      .snp_data_req_o    (),
-      .snp_data_way_o    (),
+      .snp_data_req_o    (snp_data_req),
+      .snp_data_way_o    (snp_data_way),
       .snp_data_row_o    (),
       .snp_data_rdata_i  (snp_data_rdata),
+      .snp_resv_ways_o   (),
       .dr_d1_valid_i     (dr_d1_valid),
       .dr_d1_line_i      (dr_d1_line),
       .dr_d1_tx_i        (dr_d1_valid && dr_d1_tx),
-      .dr_d2_valid_i     (dr_d2_valid),
-      .dr_d2_line_i      (dr_d2_line),
-      .dr_d2_tx_i        (dr_d2_tx),
+      .dr_q_valid_i      (slot_valid_q),
+      .dr_q_line_i       (slot_line_q),
+      .dr_q_tx_i         (slot_valid_q & slot_tx_q),
       .ld_c1_tx_valid_i  (ld_c1_tx_valid),
       .ld_c1_line_i      (ld_c1_line),
       .ld_c2_tx_valid_i  (ld_c2_tx_valid),
@@ -411,6 +418,7 @@ module fv_single_writer_units
       .snp_s2_set_o      (snp_s2_set),
       .snp_s2_way_o      (snp_s2_way),
       .snp_s2_inval_o    (snp_s2_inval),
+      .snp_miss_valid_o  (snp_miss_valid),
       .snp_miss_line_o   (snp_miss_line),
       .snp_wb_hit_i      (snp_wb_hit),
       .snp_wb_id_i       (snp_wb_id),
@@ -869,9 +877,10 @@ module fv_single_writer_units
 
   // Drain pipe, D1. A drain miss names a line that no valid way holds, or an
   // S way that holds it as an upgrade. A clean copy is asked for by a
-  // transactional drain that hits an M line with W clear. Neither is raised
-  // while the line has a write-back entry, in an abort cycle, or for a way
-  // that a snoop update or victim invalidate hits in that cycle.
+  // transactional drain that hits an M line with W clear and no queued drain
+  // of the line. Neither is raised while the line has a write-back entry, in
+  // an abort cycle, or for a way that a snoop update or victim invalidate hits
+  // in that cycle.
   logic [NumWays-1:0] drain_held;
   logic [NumWays-1:0] drain_kill;
   logic               drain_set_x;
@@ -897,10 +906,25 @@ module fv_single_writer_units
     end
   end
 
-  fv_assume u_drain_one (.cond_i(!(dr_d1_miss && dr_d1_clean)));
+  // one outcome per D1 pass
+  logic d1_go;
+  logic line_queued;
+
+  assign d1_go = dr_d1_valid && dr_d1_go;
+
+  always_comb begin
+    line_queued = 1'b0;
+    for (int s = 0; s < 4; s++) begin
+      line_queued |= slot_valid_q[s] && slot_line_q[s] == dr_d1_line;
+    end
+  end
+
+  fv_assume u_drain_one (
+      .cond_i(!(dr_d1_miss && dr_d1_clean) && !(dr_d1_go && (dr_d1_miss || dr_d1_clean)))
+  );
   fv_assume u_drain_tx (.cond_i(!(dr_d1_valid && dr_d1_tx) || tx_active));
   fv_assume u_drain_free (
-      .cond_i(!(dr_miss_valid || dr_clean_valid) || (!dr_clean_busy && !tx_abort))
+      .cond_i(!(dr_miss_valid || dr_clean_valid || d1_go) || (!dr_clean_busy && !tx_abort))
   );
   fv_assume u_drain_upgrade (
       .cond_i(!(dr_miss_valid && dr_d1_upgrade) ||
@@ -913,35 +937,95 @@ module fv_single_writer_units
   fv_assume u_drain_clean (
       .cond_i(!dr_clean_valid ||
               (dr_d1_tx && drain_way_state.mesi == MesiM && !drain_way_state.w &&
-               !drain_kill[dr_d1_way] && (!drain_set_x || drain_held[dr_d1_way])))
+               !drain_kill[dr_d1_way] && (!drain_set_x || drain_held[dr_d1_way]) &&
+               !line_queued))
   );
 
-  // Drain pipe, D2. A row write takes a way held E or M, never an M way with
-  // W clear for a transactional store, and never in an abort cycle or in a
-  // cycle in which a snoop update, victim invalidate or clean acknowledge hits
-  // that way. The snoop sees the write with the line that the way holds.
-  adl_line_state_t write_way_state;
-
-  assign dr_d2_state_set = dr_write_set;
-  assign write_way_state = dr_d2_state[dr_write_way];
-  assign dr_d2_valid     = dr_write_valid;
-  assign dr_d2_tx        = dr_write_valid && dr_write_tx;
-  assign dr_d2_line      = {dr_write_set == line_set_x ? copy1_row[dr_write_way] : dr_d2_other_tag,
-                            dr_write_set};
-
-  fv_assume u_write_owned (
-      .cond_i(!dr_write_valid ||
-              ((write_way_state.mesi == MesiE || write_way_state.mesi == MesiM) &&
-               !(dr_write_tx && write_way_state.mesi == MesiM && !write_way_state.w) &&
-               (!dr_write_tx || tx_active) && !tx_abort))
+  // D1 hit. The entry takes the lowest free slot of the drain queue. Its way
+  // is E, or M with W set for a transactional drain, and W is clear for a
+  // plain one.
+  fv_assume u_drain_go (
+      .cond_i(!d1_go ||
+              (slot_valid_q != 4'hf && !drain_kill[dr_d1_way] &&
+               (drain_way_state.mesi == MesiE || drain_way_state.mesi == MesiM) &&
+               (dr_d1_tx ? (drain_way_state.mesi == MesiE || drain_way_state.w)
+                         : !drain_way_state.w) &&
+               (!drain_set_x || drain_held[dr_d1_way])))
   );
-  fv_assume u_write_alone (
-      .cond_i(!dr_write_valid ||
-              !((snp_s2_valid && snp_s2_set == dr_write_set && snp_s2_way == dr_write_way) ||
-                (victim_inval_valid && victim_inval_set == dr_write_set &&
-                 victim_inval_way == dr_write_way) ||
-                (clean_ack_valid && clean_ack_set == dr_write_set &&
-                 clean_ack_way == dr_write_way)))
+
+  // Drain queue. A slot is cancelled by an abort, or by a snoop update, victim
+  // invalidate or fill tag write of its set and way, and leaves with its
+  // write. The two write ports take different valid slots on different ways.
+  // A write needs its way E or M, never an M way with W clear for a
+  // transactional store, and is never granted in a cycle with one of those
+  // events or a clean acknowledge on its way.
+  logic [3:0] slot_event;
+  logic [3:0] slot_written;
+  logic [3:0] slot_free;
+  logic [3:0] slot_alloc;
+
+  assign slot_free = ~slot_valid_q;
+
+  always_comb begin
+    for (int s = 0; s < 4; s++) begin
+      logic [SetWidth-1:0] set;
+      set = line_set(slot_line_q[s]);
+      slot_event[s] =
+          (snp_s2_valid && snp_s2_set == set && snp_s2_way == slot_way_q[s]) ||
+          (victim_inval_valid && victim_inval_set == set && victim_inval_way == slot_way_q[s]) ||
+          (fill_tag_wr_req && fill_tag_wr_gnt && fill_tag_wr_set == set &&
+           fill_tag_wr_way == slot_way_q[s]);
+      slot_written[s] = (dr_write_pick[0] && dr_write_slot[0] == 2'(s)) ||
+                        (dr_write_pick[1] && dr_write_slot[1] == 2'(s));
+      slot_alloc[s] = d1_go && slot_free[s] && (slot_free & ((4'b1 << s) - 4'b1)) == '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+      slot_line_q  <= '0;
+      slot_way_q   <= '0;
+      slot_tx_q    <= '0;
+    end else begin
+      for (int s = 0; s < 4; s++) begin
+        if (slot_alloc[s]) begin
+          slot_valid_q[s] <= 1'b1;
+          slot_line_q[s]  <= dr_d1_line;
+          slot_way_q[s]   <= dr_d1_way;
+          slot_tx_q[s]    <= dr_d1_tx;
+        end else if (tx_abort || slot_event[s] || slot_written[s]) begin
+          slot_valid_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  logic [1:0] write_ok;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      adl_mesi_e mesi;
+      logic      w;
+      dr_write_valid[p] = dr_write_pick[p];
+      dr_write_set[p]   = line_set(slot_line_q[dr_write_slot[p]]);
+      dr_write_way[p]   = slot_way_q[dr_write_slot[p]];
+      dr_write_tx[p]    = slot_tx_q[dr_write_slot[p]];
+      mesi = u_tag.mesi_q[dr_write_set[p]][dr_write_way[p]];
+      w    = u_tag.w_q[dr_write_set[p]][dr_write_way[p]];
+      write_ok[p] =
+          slot_valid_q[dr_write_slot[p]] && !slot_event[dr_write_slot[p]] && !tx_abort &&
+          (mesi == MesiE || mesi == MesiM) && !(dr_write_tx[p] && mesi == MesiM && !w) &&
+          (!dr_write_tx[p] || tx_active) &&
+          !(clean_ack_valid && clean_ack_set == dr_write_set[p] &&
+            clean_ack_way == dr_write_way[p]);
+    end
+  end
+
+  fv_assume u_write_owned (.cond_i((~dr_write_pick | write_ok) == '1));
+  fv_assume u_write_apart (
+      .cond_i(!(&dr_write_pick) ||
+              (dr_write_slot[0] != dr_write_slot[1] && dr_write_way[0] != dr_write_way[1]))
   );
 
   // A snoop that takes the line before its WR_CLEAN or WR_BACK has left

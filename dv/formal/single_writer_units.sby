@@ -10,7 +10,7 @@ base: depth 10
 sig: mode bmc
 sig: depth 10
 cover: mode cover
-cover: depth 13
+cover: depth 15
 race: mode cover
 race: depth 11
 vcd_sim on
