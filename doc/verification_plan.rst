@@ -1162,7 +1162,7 @@ depth given.
    * - ``single_writer_units.sby``
      - The same properties on ``adl_tag``, ``adl_miss`` and ``adl_snoop``
        with the pipes as free inputs, described below.
-     - bmc to depth 10 on each build from reset or a warm set, cover to 13,
+     - bmc to depth 10 on each build from reset or a warm set, cover to 15,
        race cover to 11
 
 The single-writer proof runs on the whole block in a reduced configuration
@@ -1247,12 +1247,12 @@ from step 4 in every run.
    * - ``c_goes_m``
      - A store turns the chosen line from E to M.
      - 10
-     - 2
+     - 3
    * - ``c_snoop_writeback``
      - A snoop of the line is answered with data from a WR_BACK that has no
        WB_ACK yet.
      - 13
-     - 9
+     - 11
    * - ``c_snoop_beat``
      - The data beat of an SNP_RSP of the line with data.
      - not a cover point
@@ -1261,7 +1261,7 @@ from step 4 in every run.
      - The data beat of a WR_BACK of the line, evicted dirty by a fill of
        another line of its set.
      - 16
-     - 12
+     - 14
 
 The whole-block proof is bounded to depth 12 on both builds, that is steps
 0 to 11. It takes in a line going M and a snoop downgrade with owner data,
@@ -1273,8 +1273,17 @@ properties, with the same monitor and home node, on ``adl_tag``,
 ``adl_miss`` and ``adl_snoop`` in the same configuration. These are the
 units that hold and change line state. The load and drain pipes, the data
 array, the transaction controller and the signature are replaced by free
-inputs, limited by the rules in the table below. The inputs that no rule
-limits take any value in every cycle, which adds traces and removes none.
+inputs, limited by the rules in the table below. The drain queue is
+replaced by four slots in the harness. A slot is filled from a D1 hit in the
+lowest free slot, holds its line, way and transactional flag, and is freed
+by its write or cancelled by an abort or by a snoop update, victim
+invalidate or granted fill tag write of its set and way. The slots drive
+``dr_q_valid``, ``dr_q_line`` and ``dr_q_tx`` of ``adl_snoop``. The queue's
+choice of which slot writes and when, its row order and its data reads are
+left free within the rules, so the slots keep every trace of the queue and
+add more. No tool checks this, and it rests on a reading of
+``adl_pipe_dqueue`` and ``adl_pipe_drain``. The inputs that no rule limits
+take any value in every cycle, which adds traces and removes none.
 They are the tag lookups of both pipes, the data grants and read data, the
 transactional loads in C1 and C2, ``fill_rsp_ready``, ``sb_mshr_wait``,
 ``tx_active``, ``victim_hold`` and ``sig_hit``. The link may come up in the
@@ -1320,21 +1329,29 @@ names must be carried into them.
      - D1 of ``adl_pipe_drain``
    * - ``u_drain_clean``
      - A clean copy is asked for by a transactional drain whose way holds the
-       line in M with W clear.
+       line in M with W clear, and only while no queue slot holds the line.
      - Clean copies
    * - ``u_drain_free``, ``u_drain_one``, ``u_drain_tx``
-     - A drain miss or clean copy does not come while ``dr_clean_busy`` is
-       high, in an abort cycle, or for a way that a snoop update or victim
-       invalidate hits in that cycle. The two do not come together, and a
-       transactional one comes only while ``tx_active`` is high.
+     - A drain miss, clean copy or queue entry does not come while
+       ``dr_clean_busy`` is high or in an abort cycle, and a miss or clean
+       copy not for a way that a snoop update or victim invalidate hits in
+       that cycle. At most one of the three comes, and a transactional one
+       comes only while ``tx_active`` is high.
      - D1 of ``adl_pipe_drain``
-   * - ``u_write_owned``, ``u_write_alone``
-     - A row write takes a way held E or M, never an M way with W clear for
-       a transactional store, and never in an abort cycle or in a cycle in
-       which a snoop update, victim invalidate or clean acknowledge hits that
-       way. ``dr_d2_valid`` is the write, and ``dr_d2_line`` is the line that
-       the way holds.
-     - D2 of ``adl_pipe_drain``
+   * - ``u_drain_go``
+     - A D1 hit enters the queue only while a slot is free, on a way that
+       holds the line E or M and that no snoop update or victim invalidate
+       hits in that cycle. A transactional hit needs E or W set, and a plain
+       one W clear.
+     - D1 of ``adl_pipe_drain``
+   * - ``u_write_owned``, ``u_write_apart``
+     - Each of the two write reports takes a valid slot and reports its set,
+       way and transactional flag. The way is held E or M, never M with W
+       clear for a transactional store, and the write is never granted in an
+       abort cycle or in a cycle in which a snoop update, victim invalidate,
+       granted fill tag write or clean acknowledge hits that way. The two
+       reports of a cycle name different ways.
+     - Drain queue
    * - ``u_tx_edges``
      - At most one of ``tx_abort``, ``tx_commit`` and ``tx_gang_clear`` is
        high in a cycle.
@@ -1375,20 +1392,17 @@ message or the rule allows it. The ``race`` task runs without the rules
      - Trace
      - Step
    * - ``c_clean_after_snoop``
-     - The line starts E and a drain write at step 2 makes it M. The clean
-       copy is taken in the cycle in which a snoop of the line is accepted
-       (step 3), the SNP_RSP leaves with data at step 6, and the WR_CLEAN,
-       held back by REQ credits, at step 7. The unit-level bmc found this
-       case at step 7 before the two rules were added.
+     - The line starts M in the warm set. A snoop of the line is accepted at
+       step 3, a transactional drain of the line in D1 has its clean copy
+       taken at step 4, the SNP_RSP leaves at step 6, and the WR_CLEAN at
+       step 7.
      - 7
    * - ``c_writeback_after_snoop``
-     - The line starts E and a drain write at step 5 makes it M. It is
-       evicted at step 6 into a write-back entry, a snoop of the line is
-       accepted in the same cycle, misses the tag and is answered with data
-       from the entry at step 9, and the WR_BACK, held back by REQ credits,
-       leaves at step 10. A depth-12 run of the unit-level ``base`` task (the
-       fault run for ``p_snoop_beat_owner`` below, whose fault does not touch
-       this rule) found this case at step 10.
+     - The line starts E. Drains enter the queue at steps 1 to 3, and a
+       queued write at step 2 makes the line M. A fill of another line of
+       its set arrives at step 4, the line is invalidated as its victim at
+       step 8, a snoop of the line is answered at step 9, and the WR_BACK
+       leaves at step 10.
      - 10
 
 The proof tasks assume the two rules, because the clean-copy case comes
@@ -1398,15 +1412,16 @@ the proof tasks at depth 10 do not reach it and no rule removes it. A deeper
 bound fails there until the issue is settled.
 
 The unit-level proof is bounded to depth 10 on both builds, that is steps 0
-to 9. It takes in the line going M, a snoop downgrade with data, the snoop
-that meets a WR_BACK before its WB_ACK and the data beat of a WR_CLEAN
-(step 8, from the fault run below). It ends before the first snoop data beat
-of the line at step 11 and the WR_BACK data beat at step 12, so
-``p_snoop_beat_owner`` is not exercised by it, and the WR_BACK beat is
-checked only in simulation. Whether the whole-block proof meets a snoop
-data beat of the line by step 11 was not checked. Eight steps past the
-deepest cover point would need depth 21. The aim is not met by either
-proof, and neither is unbounded.
+to 9. It takes in the line going M through a queued write and a snoop
+downgrade with data. It ends before the snoop that meets a WR_BACK and the
+first snoop data beat of the line, both at step 11, and before the WR_BACK
+data beat at step 14. ``p_snoop_beat_owner`` is therefore not exercised
+by it, and the WR_BACK beat is checked only in simulation. With the drain
+queue and the registered fill, victim and snoop accesses, the snoop that
+meets a WR_BACK moved from step 9 to step 11 and out of the bound. Whether
+the whole-block proof meets a snoop data beat of the line by step 11 was
+not checked. The aim of eight steps past the deepest cover point is not met
+by either proof, and neither is unbounded.
 
 .. list-table:: Single-writer faults, deliberate test faults applied to scratch copies only
    :header-rows: 1
@@ -1418,7 +1433,7 @@ proof, and neither is unbounded.
    * - ``p_held_unique``
      - ``adl_tag``, the snoop update never lowers the line state
        (``1'b0 &&`` added to its condition)
-     - fails at step 7
+     - fails at step 7, also with the drain queue slots
    * - ``p_writeback_unique``
      - ``adl_miss_wb``, a clean copy keeps its line with the lowest tag bit
        inverted
@@ -1438,14 +1453,16 @@ proof, and neither is unbounded.
 The beat rules take their owner from the record of their message, and an RTL
 fault that sends a message without ownership breaks the message's rule in
 the same step or earlier, so the faults for the two beat rules are in the
-harness. Each fault was run with the unit-level ``base`` task. The first
+harness. Each fault was run with the unit-level ``base`` task before the
+drain queue was added, and only the ``p_held_unique`` fault was run
+again on the current harness (``base`` at depth 9, 162 s). The first
 snoop data beat of the line comes at step 11, so the ``p_snoop_beat_owner``
 fault was also run at depth 12. There ``p_writeback_unique`` fails first, at
 step 10, by the dirty-victim case above, so a second copy with that fault
 and with ``p_writeback_unique`` and ``p_wb_beat_owner`` removed was run, and
 ``p_snoop_beat_owner`` failed at step 11.
 
-.. list-table:: Single-writer task times (``make formal``, bitwuzla)
+.. list-table:: Single-writer task times (bitwuzla)
    :header-rows: 1
    :widths: 22 36 18 24
 
@@ -1467,30 +1484,33 @@ and with ``p_writeback_unique`` and ``p_wb_beat_owner`` removed was run, and
      - 10.6 (8.6 to 13.5)
    * - ``single_writer_units.base``
      - passed, bounded to depth 10
-     - 763 s (680 s CPU)
-     - 10.9 (8.8 to 12.6)
+     - 934 s (882 s CPU)
+     - 13.1 (8.3 to 17.8)
    * - ``single_writer_units.sig``
      - passed, bounded to depth 10
-     - 762 s (713 s CPU)
-     - 12.4 (9.6 to 14.5)
+     - 872 s (830 s CPU)
+     - 13.1 (8.3 to 17.8)
    * - ``single_writer_units.cover``
-     - every point reached by step 12
-     - 87 s (84 s CPU)
-     - 13.3 (12.6 to 13.8)
+     - every point reached by step 14
+     - 307 s (312 s CPU)
+     - 10.7 (7.9 to 13.3)
    * - ``single_writer_units.race``
      - both race covers reached, by step 10
-     - 162 s (158 s CPU)
-     - 12.7 (12.2 to 13.4)
+     - 152 s (139 s CPU)
+     - 13.3 (11.8 to 14.4)
 
-The whole-block rows were measured beside one other task of their proof,
-before the unit-level tasks were added. The unit-level rows come from
-``make formal NPROC=1``, with a fault run beside the ``base`` task and the
-first four minutes of the ``sig`` task.
-The time is the elapsed time that sby reported, with the CPU time, which
-``make formal`` prints, in brackets. The load is the one-minute load average
-of the eight-core machine, mean and range over samples taken every 30
-seconds during the run, with other work on the machine. The last step takes
-most of each proof task. The four unit-level tasks add 1,635 s of CPU time.
+The whole-block rows were measured with ``make formal``, beside one other
+task of their proof, before the unit-level tasks were added. The unit-level
+rows come from ``sby -f dv/formal/single_writer_units.sby`` with the task
+name (``base`` beside ``sig``, ``race`` beside a depth-13 run of ``cover``,
+and ``cover`` alone). The time is the elapsed time that sby reported, with
+the CPU time that sby reported in brackets. The load is the one-minute load
+average of the eight-core machine, mean and range, with other work on the
+machine. For the ``race`` and ``cover`` rows it was sampled every 30 seconds
+during the run.
+For ``base`` and ``sig`` it is ten readings, four in the first 13 minutes
+and six in the last three. The last step takes most of each proof task.
+The four unit-level tasks add 2,163 s of CPU time.
 
 The engines were compared on the whole block before the set-indexed
 line-state ports. Yices and abc ``bmc3`` spent more than two and four
