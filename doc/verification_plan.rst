@@ -1551,12 +1551,14 @@ gives every generated file that the fault leaves unchanged. Rows run
 top-level test first and then the unit testbenches from the largest down,
 so that no long build starts last. The copy of a killed mutant is removed
 and its log kept.
-In the last whole run (``make mutants NPROC=2``, after ``make test-builds``
-of the eight unit testbenches), 1,264 compilations of 1,758 came from the
-cache.
+The last whole run (``MUTANT_JOBS=2 make mutants NPROC=2``, two rows at a
+time with one build job each, on a compiler cache already filled by earlier
+builds) took 1,650 s, and 2,505 compilations of 3,098 came from the cache.
 
-The table holds 73 rows. Six rows (m18, m19, m20, m22, m26 and m28) were
-removed because their lines were rewritten for transactions. Rows m31 to
+The table holds 87 rows. Six rows (m18, m19, m20, m22, m26 and m28) were
+removed because their lines were rewritten for transactions, and two (m21
+and m27) because the registered victim and tag-write logic of
+``adl_miss_fill`` replaced their lines. Rows m31 to
 m53 cover the transactional logic and were drawn unit by unit from
 ``adl_txc`` (6), ``adl_tag`` (6), ``adl_snoop`` (6), ``adl_sig`` (1) and
 ``adl_regs`` (4). Rows m54 to m69 were drawn with ``draw.py --regions tx``
@@ -1600,6 +1602,26 @@ and m25 survived as waived. The 21 rows of ``adl_tag`` and ``adl_snoop``
 whose lines moved (m13, m15, m30, m44 to m48, m54, m56, m58, m59, m61, m63 to
 m65, m67, m72, m74, m77 and m78) were run again the same way and killed.
 
+Rows m80 to m95 were drawn over the drain queue and the registered macro
+accesses, with ``--region`` ranges taken from the lines that the queue and the
+registered accesses added or changed. Eight rows (m80 to m87, ``tb_dqueue``) come from the whole
+of ``adl_pipe_dqueue``. Four (m88 to m91, ``tb_data``) come from the changed
+lines of ``adl_pipe_drain`` and ``adl_data`` together, and the draw fell on
+the way arbitration, a macro enable and the row-buffer hit of ``adl_data``,
+so the new D0 and D1 lines of the drain have no new row. Four (m92 to m95)
+come from the registered victim outputs of ``adl_miss_fill`` (``tb_miss``)
+and the row counter and line-read flops of ``adl_snoop`` (``tb_snoop``).
+m85 sets the slot-clash flag of ``adl_pipe_dqueue``, which feeds only the
+assertion that no store-buffer entry sits in two slots, so it is killed by
+that assertion and tests no function. All 16 were killed on their first run
+(``bash dv/mutants/run.sh`` with their ids) and again in the whole run, so
+no check was added for them.
+
+When the registered victim and tag-write logic replaced the old lines of
+``adl_miss_fill``, rows m21 and m27 were removed. The 27 rows whose text
+moved in ``adl_pipe_drain``, ``adl_miss_fill`` and ``adl_snoop`` were given
+their new line numbers, and each still matches exactly one line of its file.
+
 Every row names a unit testbench except m10, so the table needs no top-level
 build beyond that one.
 
@@ -1610,15 +1632,18 @@ build beyond that one.
    * - Rows
      - Tests
      - Result
-   * - m01 to m53 (47 rows)
+   * - m01 to m53 (45 rows)
      - unit testbenches, ``random_plain`` for m10
-     - 46 killed, m25 survived (waived), none without a verdict
+     - 44 killed, m25 survived (waived), none without a verdict
    * - m54 to m69 (16 rows)
      - ``tb_tag``, ``tb_txc``, ``tb_snoop``, ``tb_sig``, ``tb_miss``
      - 16 killed
    * - m70 to m79 (10 rows)
      - ``tb_pipe``, ``tb_snoop``, ``tb_sig``, ``tb_miss``
      - 10 killed (m76 and m77 after the checks above)
+   * - m80 to m95 (16 rows)
+     - ``tb_dqueue``, ``tb_data``, ``tb_miss``, ``tb_snoop``
+     - 16 killed (m85 by an assertion of the unit)
 
 Gate-level run
 --------------
