@@ -216,8 +216,8 @@ D0 and D1, so a D1 hit never waits for a slot.
      - a victim invalidation of that line at the end of this cycle
    * - ``fill_inst_valid``, ``fill_inst_set``, ``fill_inst_way``
      - in
-     - a fill installs a line into that set and way at the end of this cycle
-       (the granted fill tag write)
+     - a fill tag write into that set and way is offered in this cycle
+       (``fill_tag_wr_req``, from flops of ``adl_miss_fill``)
    * - ``tx_abort``
      - in
      - the abort edge is at the end of this cycle
@@ -243,13 +243,11 @@ An entry is ready to write in a cycle when all of the following hold:
 * it needs no read, its read is done, or its read was granted in the
   previous cycle (the write then carries the row merged in this cycle),
 * no older entry of the same row address is in the queue,
-* ``tx_abort`` is low,
 * none of ``snp_s2_valid``, ``victim_inval_valid`` and ``fill_inst_valid``
   names its set and way.
 
 An entry is ready to read when it needs a read, its read has not been granted
-yet, no older entry of the same row address is in the queue, and
-``tx_abort`` is low. The younger of two entries of one row therefore reads
+yet and no older entry of the same row address is in the queue. The younger of two entries of one row therefore reads
 only after the older has written.
 
 The candidates are chosen from the ready entries whose way is in neither
@@ -257,7 +255,9 @@ The candidates are chosen from the ready entries whose way is in neither
 oldest first, up to two, each on a way that no earlier candidate uses. Read
 candidates follow, oldest first, up to two, each on a way that no write
 candidate and no earlier read candidate uses. At most four ways are thus
-named in a cycle, all different, and the choice does not depend on the load.
+named in a cycle, all different, and the choice does not depend on the load
+or on ``tx_abort``. In a cycle in which ``tx_abort`` is high every
+``rd_req`` and ``wr_req`` is low.
 
 A candidate is granted unless ``ld_req`` is high, ``ld_way`` is its way, and
 either ``ld_urgent`` is high or the candidate is not ahead of the load. A
@@ -288,8 +288,8 @@ An entry is cancelled at the end of a cycle in which ``snp_s2_valid``,
 ``victim_inval_valid`` or ``fill_inst_valid`` names its set and way, and every
 entry is cancelled at the end of a cycle in which ``tx_abort`` is high. A
 cancelled entry leaves its slot and raises its ``retry`` bit in that cycle.
-Because no write is ready in such a cycle, an entry is never written and
-cancelled at once. A read granted in that cycle is dropped with the entry.
+Because no write is ready or offered in such a cycle, an entry is never
+written and cancelled at once. A read granted in that cycle is dropped with the entry.
 
 Snoop pipe and tags
 -------------------
@@ -356,8 +356,10 @@ Fill engine and tags
        ``adl_miss_fill`` from flops and stay until granted. R is taken in
        the cycle before each offer. A mark that arrives in the write cycle
        is set by a second read and write of the same set, made before the
-       next fill read. A granted tag write also cancels a queued drain of its
-       set and way (``fill_inst_valid`` in ``adl_pipe``).
+       next fill read. An offered tag write also cancels a queued drain of its
+       set and way and holds its write (``fill_inst_valid`` in ``adl_pipe``),
+       so the queue sees the offer from flops and not the grant, which
+       follows the snoop lookup of the same cycle.
    * - ``victim_inval_valid``, ``victim_inval_set``, ``victim_inval_way``
      - miss to tag, pipe
      - the chosen victim becomes I with R and W clear. The same port drops

@@ -482,7 +482,7 @@ module adl_l1
       .victim_inval_valid_i(victim_inval_valid),
       .victim_inval_set_i  (victim_inval_set),
       .victim_inval_way_i  (victim_inval_way),
-      .fill_inst_valid_i   (fill_tag_wr_req & fill_tag_wr_gnt),
+      .fill_inst_valid_i   (fill_tag_wr_req),
       .fill_inst_set_i     (fill_tag_wr_set),
       .fill_inst_way_i     (fill_tag_wr_way),
       .tx_active_i         (tx_active),

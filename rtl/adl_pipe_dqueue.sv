@@ -118,26 +118,6 @@ module adl_pipe_dqueue
     end
   end
 
-  // age rank, 0 for the oldest valid slot
-  logic [Slots-1:0][SlotIdWidth-1:0] rank;
-  logic [Slots-1:0][Slots-1:0] at_rank;
-
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      rank[s] = '0;
-      for (int t = 0; t < Slots; t++) begin
-        if (valid_q[t] && older_q[t][s]) begin
-          rank[s] = rank[s] + SlotIdWidth'(1);
-        end
-      end
-    end
-    for (int r = 0; r < Slots; r++) begin
-      for (int s = 0; s < Slots; s++) begin
-        at_rank[r][s] = valid_q[s] && rank[s] == SlotIdWidth'(r);
-      end
-    end
-  end
-
   // ready slots
   logic [NumWays-1:0] resv_ways;
   logic [Slots-1:0] need_read;
@@ -149,45 +129,64 @@ module adl_pipe_dqueue
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
       need_read[s] = !(&mask_q[s]) && !read_done_q[s] && !read_back_q[s];
-      rd_ready[s] = valid_q[s] && need_read[s] && !row_blocked[s] && !tx_abort_i;
-      wr_ready[s] = valid_q[s] && !need_read[s] && !row_blocked[s] && !tx_abort_i &&
-          !event_hit[s];
+      rd_ready[s] = valid_q[s] && need_read[s] && !row_blocked[s];
+      wr_ready[s] = valid_q[s] && !need_read[s] && !row_blocked[s] && !event_hit[s];
     end
   end
 
   // Candidates come from flops and the reservations only. Writes are taken
-  // first, oldest first, then reads on the ways still unused.
+  // first, oldest first, then reads on the ways still unused. Each pick is the
+  // oldest slot left after the ways of the picks before it, so the four picks
+  // are a short chain of parallel age compares. The abort is applied after the
+  // choice, because it cancels every slot anyway.
+  function automatic logic [Slots-1:0] oldest(input logic [Slots-1:0] candidates,
+                                              input logic [Slots-1:0] valid,
+                                              input logic [Slots-1:0][Slots-1:0] older);
+    for (int s = 0; s < Slots; s++) begin
+      oldest[s] = candidates[s];
+      for (int t = 0; t < Slots; t++) begin
+        if (candidates[t] && valid[t] && older[t][s]) begin
+          oldest[s] = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  function automatic logic [NumWays-1:0] ways_of(input logic [Slots-1:0] picked,
+                                                 input logic [Slots-1:0][NumWays-1:0] hot);
+    ways_of = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (picked[s]) begin
+        ways_of = ways_of | hot[s];
+      end
+    end
+  endfunction
+
+  function automatic logic [Slots-1:0] off_ways(input logic [Slots-1:0] candidates,
+                                                input logic [NumWays-1:0] ways,
+                                                input logic [Slots-1:0][NumWays-1:0] hot);
+    for (int s = 0; s < Slots; s++) begin
+      off_ways[s] = candidates[s] && !(|(hot[s] & ways));
+    end
+  endfunction
+
   logic [1:0][Slots-1:0] wr_pick;
   logic [1:0][Slots-1:0] rd_pick;
+  logic [Slots-1:0] wr_open;
+  logic [Slots-1:0] wr_second;
+  logic [Slots-1:0] rd_open;
+  logic [Slots-1:0] rd_second;
+  logic [NumWays-1:0] write_ways;
 
-  always_comb begin
-    logic [NumWays-1:0] used;
-    int unsigned wr_count;
-    int unsigned rd_count;
-    used = resv_ways;
-    wr_count = 0;
-    rd_count = 0;
-    wr_pick = '0;
-    rd_pick = '0;
-    for (int r = 0; r < Slots; r++) begin
-      for (int s = 0; s < Slots; s++) begin
-        if (at_rank[r][s] && wr_ready[s] && !(|(way_hot[s] & used)) && wr_count < 2) begin
-          wr_pick[wr_count][s] = 1'b1;
-          used = used | way_hot[s];
-          wr_count = wr_count + 1;
-        end
-      end
-    end
-    for (int r = 0; r < Slots; r++) begin
-      for (int s = 0; s < Slots; s++) begin
-        if (at_rank[r][s] && rd_ready[s] && !(|(way_hot[s] & used)) && rd_count < 2) begin
-          rd_pick[rd_count][s] = 1'b1;
-          used = used | way_hot[s];
-          rd_count = rd_count + 1;
-        end
-      end
-    end
-  end
+  assign wr_open = off_ways(wr_ready, resv_ways, way_hot);
+  assign wr_pick[0] = oldest(wr_open, valid_q, older_q);
+  assign wr_second = off_ways(wr_open & ~wr_pick[0], ways_of(wr_pick[0], way_hot), way_hot);
+  assign wr_pick[1] = oldest(wr_second, valid_q, older_q);
+  assign write_ways = ways_of(wr_pick[0] | wr_pick[1], way_hot);
+  assign rd_open = off_ways(rd_ready, resv_ways | write_ways, way_hot);
+  assign rd_pick[0] = oldest(rd_open, valid_q, older_q);
+  assign rd_second = off_ways(rd_open & ~rd_pick[0], ways_of(rd_pick[0], way_hot), way_hot);
+  assign rd_pick[1] = oldest(rd_second, valid_q, older_q);
 
   // candidate ports
   logic [1:0][SlotIdWidth-1:0] wr_slot;
@@ -217,12 +216,12 @@ module adl_pipe_dqueue
     for (int p = 0; p < 2; p++) begin
       wr_slot[p] = slot_index(wr_pick[p]);
       rd_slot[p] = slot_index(rd_pick[p]);
-      wr_req_o[p] = |wr_pick[p];
+      wr_req_o[p] = |wr_pick[p] && !tx_abort_i;
       wr_way_o[p] = way_q[wr_slot[p]];
       wr_row_o[p] = row_q[wr_slot[p]][DataMacroAddrWidth-1:0];
       wr_data_o[p] = merged[wr_slot[p]];
       wr_urgent_o[p] = urgent[wr_slot[p]];
-      rd_req_o[p] = |rd_pick[p];
+      rd_req_o[p] = |rd_pick[p] && !tx_abort_i;
       rd_way_o[p] = way_q[rd_slot[p]];
       rd_row_o[p] = row_q[rd_slot[p]][DataMacroAddrWidth-1:0];
       rd_urgent_o[p] = urgent[rd_slot[p]];
