@@ -173,20 +173,26 @@ module adl_pipe_dqueue
   logic [1:0][Slots-1:0] wr_pick;
   logic [1:0][Slots-1:0] rd_pick;
   logic [Slots-1:0] wr_open;
+  logic [Slots-1:0] wr_first;
   logic [Slots-1:0] wr_second;
+  logic [Slots-1:0] wr_last;
   logic [Slots-1:0] rd_open;
+  logic [Slots-1:0] rd_first;
   logic [Slots-1:0] rd_second;
+  logic [Slots-1:0] rd_last;
   logic [NumWays-1:0] write_ways;
 
   assign wr_open = off_ways(wr_ready, resv_ways, way_hot);
-  assign wr_pick[0] = oldest(wr_open, valid_q, older_q);
-  assign wr_second = off_ways(wr_open & ~wr_pick[0], ways_of(wr_pick[0], way_hot), way_hot);
-  assign wr_pick[1] = oldest(wr_second, valid_q, older_q);
-  assign write_ways = ways_of(wr_pick[0] | wr_pick[1], way_hot);
+  assign wr_first = oldest(wr_open, valid_q, older_q);
+  assign wr_second = off_ways(wr_open & ~wr_first, ways_of(wr_first, way_hot), way_hot);
+  assign wr_last = oldest(wr_second, valid_q, older_q);
+  assign write_ways = ways_of(wr_first | wr_last, way_hot);
   assign rd_open = off_ways(rd_ready, resv_ways | write_ways, way_hot);
-  assign rd_pick[0] = oldest(rd_open, valid_q, older_q);
-  assign rd_second = off_ways(rd_open & ~rd_pick[0], ways_of(rd_pick[0], way_hot), way_hot);
-  assign rd_pick[1] = oldest(rd_second, valid_q, older_q);
+  assign rd_first = oldest(rd_open, valid_q, older_q);
+  assign rd_second = off_ways(rd_open & ~rd_first, ways_of(rd_first, way_hot), way_hot);
+  assign rd_last = oldest(rd_second, valid_q, older_q);
+  assign wr_pick = {wr_last, wr_first};
+  assign rd_pick = {rd_last, rd_first};
 
   // candidate ports
   logic [1:0][SlotIdWidth-1:0] wr_slot;
