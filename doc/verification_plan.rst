@@ -1578,7 +1578,8 @@ builds) took 1,650 s, and 2,505 compilations of 3,098 came from the cache.
 The table holds 87 rows. Six rows (m18, m19, m20, m22, m26 and m28) were
 removed because their lines were rewritten for transactions, and two (m21
 and m27) because the registered victim and tag-write logic of
-``adl_miss_fill`` replaced their lines. Rows m31 to
+``adl_miss_fill`` replaced their lines, and three (m83, m86 and m87) because
+the queue's candidate choice was rewritten. Rows m31 to
 m53 cover the transactional logic and were drawn unit by unit from
 ``adl_txc`` (6), ``adl_tag`` (6), ``adl_snoop`` (6), ``adl_sig`` (1) and
 ``adl_regs`` (4). Rows m54 to m69 were drawn with ``draw.py --regions tx``
@@ -1634,8 +1635,12 @@ and the row counter and line-read flops of ``adl_snoop`` (``tb_snoop``).
 m85 sets the slot-clash flag of ``adl_pipe_dqueue``, which feeds only the
 assertion that no store-buffer entry sits in two slots, so it is killed by
 that assertion and tests no function. All 16 were killed on their first run
-(``bash dv/mutants/run.sh`` with their ids) and again in the whole run, so
-no check was added for them.
+(``bash dv/mutants/run.sh`` with their ids) and again in a whole run, so
+no check was added for them. The queue's candidate choice was then rewritten
+as parallel age compares, so the lines of m83, m86 and m87 are gone and those
+rows were removed. Rows m96 to m98 were drawn over the new choice lines
+(``--region`` over the choice functions and assignments, ``tb_dqueue``) and
+were killed, as were the moved rows of ``adl_pipe_dqueue`` when run again.
 
 When the registered victim and tag-write logic replaced the old lines of
 ``adl_miss_fill``, rows m21 and m27 were removed. The 27 rows whose text
@@ -1661,7 +1666,7 @@ build beyond that one.
    * - m70 to m79 (10 rows)
      - ``tb_pipe``, ``tb_snoop``, ``tb_sig``, ``tb_miss``
      - 10 killed (m76 and m77 after the checks above)
-   * - m80 to m95 (16 rows)
+   * - m80 to m98 without m83, m86 and m87 (16 rows)
      - ``tb_dqueue``, ``tb_data``, ``tb_miss``, ``tb_snoop``
      - 16 killed (m85 by an assertion of the unit)
 
