@@ -1158,11 +1158,11 @@ depth given.
    * - ``single_writer.sby``
      - The single-writer property at the fabric port on the whole block,
        described below.
-     - bmc to depth 12 on each build from reset or a warm set, cover to 18
+     - bmc to depth 12 on each build from reset or a warm set, cover to 21
    * - ``single_writer_units.sby``
      - The same properties on ``adl_tag``, ``adl_miss`` and ``adl_snoop``
        with the pipes as free inputs, described below.
-     - bmc to depth 10 on each build from reset or a warm set, cover to 15,
+     - bmc to depth 9 on each build from reset or a warm set, cover to 15,
        race cover to 11
 
 The single-writer proof runs on the whole block in a reduced configuration
@@ -1251,7 +1251,7 @@ from step 4 in every run.
    * - ``c_snoop_writeback``
      - A snoop of the line is answered with data from a WR_BACK that has no
        WB_ACK yet.
-     - 13
+     - 15
      - 11
    * - ``c_snoop_beat``
      - The data beat of an SNP_RSP of the line with data.
@@ -1260,7 +1260,7 @@ from step 4 in every run.
    * - ``c_writeback_beat``
      - The data beat of a WR_BACK of the line, evicted dirty by a fill of
        another line of its set.
-     - 16
+     - 18
      - 14
 
 The whole-block proof is bounded to depth 12 on both builds, that is steps
@@ -1408,11 +1408,13 @@ message or the rule allows it. The ``race`` task runs without the rules
 The proof tasks assume the two rules, because the clean-copy case comes
 early enough to end the proof at step 7. This also leaves snoop data of the
 line during a clean copy unchecked. The dirty-victim case needs step 10, so
-the proof tasks at depth 10 do not reach it and no rule removes it. A deeper
+the proof tasks at depth 9 do not reach it and no rule removes it. A deeper
 bound fails there until the issue is settled.
 
-The unit-level proof is bounded to depth 10 on both builds, that is steps 0
-to 9. It takes in the line going M through a queued write and a snoop
+The unit-level proof is bounded to depth 9 on both builds, that is steps 0
+to 8. It ran to depth 10 in 934 s and 872 s on a loaded machine, and in a
+``make formal`` run beside a synthesis and a layout both tasks reached the
+1,200 s task limit at depth 10, so the tasks run to depth 9. It takes in the line going M through a queued write and a snoop
 downgrade with data. It ends before the snoop that meets a WR_BACK and the
 first snoop data beat of the line, both at step 11, and before the WR_BACK
 data beat at step 14. ``p_snoop_beat_owner`` is therefore not exercised
@@ -1479,15 +1481,16 @@ and with ``p_writeback_unique`` and ``p_wb_beat_owner`` removed was run, and
      - 354 s (336 s CPU)
      - 11.3 (9.4 to 12.0)
    * - ``single_writer.cover``
-     - every point reached by step 16
-     - 406 s (377 s CPU)
+     - every point reached by step 18 (cover to 21, run in ``make formal``
+       beside a synthesis and a layout)
+     - 828 s
      - 10.6 (8.6 to 13.5)
    * - ``single_writer_units.base``
-     - passed, bounded to depth 10
+     - passed, bounded to depth 10 (depth 9 in the task file)
      - 934 s (882 s CPU)
      - 13.1 (8.3 to 17.8)
    * - ``single_writer_units.sig``
-     - passed, bounded to depth 10
+     - passed, bounded to depth 10 (depth 9 in the task file)
      - 872 s (830 s CPU)
      - 13.1 (8.3 to 17.8)
    * - ``single_writer_units.cover``

@@ -9,7 +9,7 @@ base: depth 12
 sig: mode bmc
 sig: depth 12
 cover: mode cover
-cover: depth 18
+cover: depth 21
 vcd_sim on
 
 [engines]

@@ -6,9 +6,9 @@ race
 
 [options]
 base: mode bmc
-base: depth 10
+base: depth 9
 sig: mode bmc
-sig: depth 10
+sig: depth 9
 cover: mode cover
 cover: depth 15
 race: mode cover

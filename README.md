@@ -34,12 +34,17 @@ The specification is in [doc/](doc/index.rst), and the port-level contract is
 ## Features
 
 - Plain loads and stores end to end, with a load-to-use of 3 cycles on a hit
-  and one load plus one store per cycle on hit streams.
+  and one load plus one store per cycle on in-place and copy hit streams.
 - 8-entry merging store buffer of 16-byte rows with store-to-load forwarding,
-  lazy drain and a drain pipe with read-modify-write. A load that hits in its
-  first compare cycle is answered at most 5 cycles later under drain pressure.
+  lazy drain. Drains are looked up in D0 and D1 and then wait in a 4-entry
+  drain queue that issues up to two row reads and two row writes a cycle on
+  ways that no snoop, fill or load holds. A load that hits in its first
+  compare cycle is answered at most 5 cycles later under drain pressure.
 - Tag-first access: one tag read per set, then exactly one data way. A row
-  buffer serves repeated reads of one row without a macro enable.
+  buffer serves repeated reads of one row without a macro enable. Snoop and
+  fill accesses reserve their ways a cycle ahead from flops, and the pipe and
+  the data array compute the same grants from them, so no grant is returned
+  between units.
 - Hit under miss, 8 MSHRs with secondary-miss merging, a 32-entry load-wait
   pool and a 4-entry overlay table, S upgrades into the recorded way.
 - 4-entry write-back buffer, misses held behind an unacknowledged write-back
@@ -135,13 +140,13 @@ cover points in the RTL is hit in at least one build.
 | Load-to-use on a hit | 3 cycles | 3 cycles | `make test` |
 | Hit throughput, in-place stream | 1 load + 1 store per cycle | 1.00 + 1.00 | `make test` |
 | Hit throughput, copy stream | 1 load + 1 store per cycle | 1.00 + 1.00 | `make test` |
-| Hit throughput, random stream | 1 load + 1 store per cycle | 0.74 + 0.86, missed | `make test` |
-| MSHRs busy, streaming misses, 40-cycle L2 | at least 7 | 7.69 | `make test` |
+| Hit throughput, random stream | 1 load + 1 store per cycle | 1.00 + 0.84, missed | `make test` |
+| MSHRs busy, streaming misses, 40-cycle L2 | at least 7 | 7.70 | `make test` |
 | SNP_RSP after snoop acceptance | at most 8 cycles | checked on every snoop | `make test` |
 | Commit after drain, write sets of 1 to 64 lines | 2 cycles | 2 cycles | `make test` |
 | Conflicting snoop to abort report | at most 4 cycles | 3 cycles | `make test` |
 | Conflicting snoop to SNP_RSP | at most 8 cycles | 3 cycles | `make test` |
-| Data-macro enables per access, random transactional mix | at most 1.3 | 1.17 (tag enables 1.07) | `make test` |
+| Data-macro enables per access, random transactional mix | at most 1.3 | 1.18 (tag enables 1.09) | `make test` |
 | Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.4% | `make test` |
 | Signature false positives, 1,000 snoops to unread lines after 208 R-line evictions | reported | 1.3% (estimate 1.24%) | `make test` |
 | Lines and branches covered, each build | at least 90% | 98.9% and 98.9% (adl-base), 99.1% and 99.2% (adl-sig) | `make coverage` |
@@ -182,18 +187,24 @@ Each block gets port delays from the paths of the unit-by-unit synthesis
 known issues for the blocks).
 
 `make formal` proves the snoop response bound, the MSHR fill accounting, tag
-uniqueness and the set-indexed state reads, the drain-busy equivalence and
-the transaction controller's properties unbounded. The miss unit's progress
-is bounded to depth 28. The single-writer proof runs on the whole block in
-its smallest configuration, from reset or from a watched set whose legal line
-state the solver picks during reset, and is bounded to depth 12 on both
-builds. Its cover task reaches a snoop downgrade of an M line with data at
-step 9, a line going M at step 10, a snoop meeting a WR_BACK before its
-WB_ACK at step 13 and the data beat of a dirty victim's WR_BACK at step 16,
-so the two write-back cases lie beyond the proven depth. The same rules run
-in every top-level test, in a checker bound to `adl_l1`. `make mutants` runs
-73 deliberate one-line RTL faults: 72 are killed and one (m25) is waived as
-equivalent, with its proof in `make formal`.
+uniqueness, the set-indexed state reads and the hit compares, the drain-busy
+equivalence and the transaction controller's properties unbounded. The miss
+unit's progress is bounded to depth 32. The single-writer properties are
+proven twice, both times bounded. On the whole block, in its smallest
+configuration and from reset or from a watched set whose legal line state
+the solver picks during reset, they hold to depth 12 on both builds, and the
+cover task reaches a snoop downgrade of an M line with data at step 9, a
+line going M at step 10, a snoop meeting a WR_BACK before its WB_ACK at step
+15 and the data beat of a dirty victim's WR_BACK at step 18. On `adl_tag`,
+`adl_miss` and `adl_snoop`, with the pipes as free inputs constrained by
+the unit interfaces and the drain queue as four slots, they hold to depth 9
+on both builds, and the covers reach a line going M at step 3, a snoop
+downgrade with data at 6, a snoop meeting a WR_BACK and the first snoop data
+beat at 11 and a WR_BACK data beat at 14. A `race` task reaches a write-back
+that leaves after a snoop took its line (see the known issues). The same
+rules run in every top-level test, in a checker bound to `adl_l1`. `make
+mutants` runs 87 deliberate one-line RTL faults: 86 are killed and one
+(m25) is waived as equivalent, with its proof in `make formal`.
 
 Protocol models (`make model MODEL_THREADS=2`, outside CI; the last row with
 `MODEL_TIMEOUT=3600 MODEL_CONFIGS=tx-full`). What each run checks and leaves
@@ -207,8 +218,9 @@ out is in the protocol model chapter.
 | Pipelines, cycle by cycle | 293,339 | no error |
 | Transactions, two lines, both caches in transactions, with liveness | 5,891,625 | no error (944 s) |
 | Transactions and pipelines as first specified, progress with a lost WB_ACK | | fail as expected |
-| Pipelines with the drain queue, plain stores, victims and SNP_SHARED | 547,478 | no error (103 s) |
-| Pipelines with the drain queue, transactions | 1,272,358 | no error (221 s) |
+| Pipelines with the drain queue, plain stores, victims and SNP_SHARED | 547,478 | no error (153 s) |
+| Pipelines with the drain queue, transactions | 1,272,358 | no error (232 s) |
+| Pipelines with a one-slot drain queue, D0 held for room | 567,670 | no error (114 s) |
 | Drain queue without the same-row order, the S1 match or the D1 events | | each fails as expected |
 
 Gate-level run (`make gls`, outside CI), on netlists of `make synth` from
@@ -226,45 +238,51 @@ Verilator, which shows function but no unknown values.
 
 ## Known issues
 
-- The random hit stream misses the hit throughput target: 0.74 loads and
-  0.86 stores per cycle against 1 + 1 (`make test`, `random_hit_stream`).
-  Random rows make loads and drains collide on one way's single-port macro.
-  The drain queue of the microarchitecture's plan is not built yet. Its
-  review cases have top-level tests, which pass on the in-order drain, and
-  its cycle-by-cycle model passes (`make model`).
+- The random hit stream misses the hit throughput target: 1.00 loads and
+  0.84 stores per cycle against 1 + 1 (`make test`, `random_hit_stream`),
+  with the drain queue and one revision of its D0 rule (both measured at
+  0.84 stores). Each partial store holds a queue slot for a row read and a
+  row write on its way, a candidate that loses its way to the load or to a
+  snoop or fill reservation keeps its slot, and the queue's room then holds
+  the copy 1 read of D0. The in-order drain it replaces carried 0.74 + 0.86.
 - Unit by unit the design misses 400 MHz before placement (`make synth`,
-  figures above). The load and drain grants still return from `adl_data`
-  in the cycle they are asked for, the data-way reservations are not yet
-  registered one cycle ahead, and the drain's write grant, the victim
-  invalidation and the victim choice still reach other units in the cycle
-  they are made. The microarchitecture chapter, section Crossings, lists
-  every path that still crosses two unit boundaries.
-- Layout (`make pnr`) has not finished for a whole build, so the clock after
-  layout is not met. As a block, `adl_sig` routed with no DRC violation and
-  met hold, and missed setup at the slow corner by 168.3 ps on its probe
-  path, which has since been registered. `adl_tag` with set-indexed state
-  ports finished global routing with no overflow at 40% utilization (it
-  failed on congestion with the whole-array ports), at -457.5 ps setup
-  slack after clock-tree synthesis on ports whose budgets come from the
-  failing unit-by-unit paths. Its detailed routing was stopped in the first
-  iteration (16,142 violations at 60%, 14.8 GB) to leave the machine to
-  the test run. Both runs were the block step of `make pnr`, run alone on
-  budgets of the unit-by-unit synthesis. Block port budgets are meaningful
-  only once the unit-by-unit synthesis meets the clock. `adl_tag` has grown
-  to 50,381 cells with its set-indexed read multiplexers, above the 40,000
-  cells a block should have.
-- The single-writer proof is bounded to depth 12 from a warm watched set.
-  Its covers of a dirty victim's WR_BACK (step 16) and of a snoop meeting
-  that write-back (step 13) lie beyond the proven depth, which simulation
-  checks in every top-level test.
-- The miss unit's progress proof is bounded (depth 28), not unbounded.
-- The deadlock of a drain miss turned away by a full miss unit (review of
-  the closure work, row 4) was found by `random_plain` seed 5 in the
-  coverage build and is fixed. No directed test reaches it yet.
+  figures above), after two attempts at the crossing budgets. The
+  microarchitecture chapter, section Crossings, lists the paths that still
+  cross two unit boundaries in one cycle (the drain write report, the load
+  touch, the copy 0 and copy 1 grants after the snoop lookup, the fill tag
+  write grant, COMP_ACK readiness, the snoop's write-back hold and the
+  clean-copy request).
+- Layout (`make pnr`) has not finished for a whole build, after two
+  attempts, so the clock after layout is not met. In the second attempt the
+  block step of `make pnr` ran alone for the adl-base blocks on the RTL
+  before the drain queue and the registered crossings, with port budgets
+  from its failing unit-by-unit paths and the flow's repair during global
+  routing. `adl_miss_fill` (12,402 cells) routed with no DRC violation at
+  -722.4 ps setup at the slow corner, `adl_miss_wb` (15,925 cells) at
+  -183.6 ps and `adl_snoop` (17,608 cells) at -190.1 ps, hold met in all
+  three. `adl_data` stopped in power-grid insertion (PDN-0179, a channel
+  between its eight macros could not be repaired). The first attempt laid
+  out `adl_sig` (-168.3 ps at the slow corner, since registered) and took
+  `adl_tag` through global routing. No top was laid out.
+- Neither single-writer proof holds eight steps beyond its deepest cover,
+  and neither is unbounded. On the whole block it is bounded to depth 12
+  with covers at steps 9 to 18. On `adl_tag`, `adl_miss` and `adl_snoop`
+  with the pipes as constrained free inputs it is bounded to depth 9 with
+  covers at steps 3 to 14. Simulation checks the same rules in every
+  top-level test.
+- A WR_CLEAN or WR_BACK whose entry waits for a REQ credit can leave after a
+  snoop has taken its line (the unit-level `race` cover task reaches both at
+  steps 7 and 10). The interface lets the home node drop a write-back from a
+  block that is no longer the owner, so no data is lost, but the
+  single-writer rule as written forbids the message, and the unit-level
+  proof assumes the clean-copy case away.
+- The miss unit's progress proof is bounded (depth 32), not unbounded.
 - Loads waiting for a fill are answered from the load-wait pool lowest index
   first, not oldest first.
 - The load replay bound of 5 cycles holds under drain pressure only. Snoop
   and fill traffic on the load's way is outside it.
-- The gate-level run used netlists of the RTL before the set-indexed state
-  ports and the registered crossings. It has not been repeated on the
-  current RTL.
+- `adl_tag` keeps its drain copy 1 grant and D2 state ports, which no unit
+  uses since the drain computes its own grant and the queue reads no state.
+- Mutant m85 sets a flag that feeds only an assertion of `adl_pipe_dqueue`,
+  and m88 is killed by the one-client-per-macro assertion of `adl_data`
+  rather than by the testbench's model.
