@@ -431,8 +431,11 @@ core's loads before that.
 
 An accepted plain store becomes visible without any later request of the
 core, whatever loads the core presents in the meantime, as long as the home
-node answers its requests. No bound on that time is specified. A core that needs
-the store visible at a known point uses ``CtrlFence``.
+node answers its requests. A plain store to a line held in E or M, accepted
+while the store buffer holds no other store, is written into its line at most
+39 cycles after its acceptance when no snoop, fill or victim access takes a
+data way meanwhile. No bound is specified otherwise. A core that needs the
+store visible at a known point uses ``CtrlFence``.
 
 Control operations
 ------------------
@@ -1025,13 +1028,16 @@ changes the state of its line. ``abort_valid_o`` rises at most 4 cycles after
 the conflicting snoop is accepted, and its SNP_RSP is sent at most 8 cycles
 after.
 
-A capacity abort (``CauseCapacity``) is raised in three cases:
+A capacity abort (``CauseCapacity``) is raised in four cases:
 
 * a fill can only be placed by evicting a line of the write set, or, in the
   adl-base build, of the read set,
 * a fill with ``error`` set drops a transactional store,
 * a fill with ``error`` set for an upgrade invalidates an S copy that is in
-  the read set.
+  the read set,
+* a victim line takes its read-set mark from a transactional load in the
+  cycle before it is evicted, too late to give the line up. The abort
+  follows one cycle after the eviction.
 
 Capacity is the closest existing cause for the two fill errors. The
 transaction cannot complete as issued, and capacity is the cause on which

@@ -22,7 +22,8 @@ Units
      - Owns
    * - ``adl_pipe``
      - Load pipeline C0 to C3, store accept, the 8-entry merging store buffer,
-       store-to-load forwarding, drain pipeline D0 to D2, the load response
+       store-to-load forwarding, drain pipeline D0 and D1 with the drain
+       queue, the load response
        port and the ordering of fill responses into it.
    * - ``adl_tag``
      - The two tag macros, the MESI, R, W and pseudo-LRU flops, tag compare,
@@ -96,16 +97,28 @@ Each data macro serves one access per cycle, in this order:
 
 1. snoop data read,
 2. fill and victim engine,
-3. load read, or an urgent drain,
-4. drain.
+3. load read,
+4. drain queue.
 
-A drain is urgent when its D1 read or its D2 write has lost its way two cycles
-in a row (``dr_data_urgent``). Both drain requests then go ahead of the load,
-which replays C1 in the next cycle. While six or more store-buffer entries are
-occupied (``dr_data_pressure``), the drain also goes ahead of the load, but
-only until the load has replayed twice in a row (``ld_data_urgent``). From then
-on the load goes first, so a steady store stream cannot hold a load in C1 (see
-`Replay bound`_).
+The snoop and the fill engine state the ways they take in a cycle as
+reservation vectors (``snp_resv_ways``, ``fill_resv_ways``), known from their
+flops at the start of the cycle. The drain queue chooses its candidates from
+its own flops and these vectors, and the load's hit way, which arrives late,
+only masks them. ``adl_pipe`` and ``adl_data`` compute the grants of the load
+and of the drain from the same signals, so no grant is returned between the
+two units.
+
+A queued drain goes ahead of the load on its way when it is urgent, or while
+six or more store-buffer entries are still waiting for their lookup
+(``dr_data_pressure``). A drain becomes urgent after four lost cycles
+(``dr_data_rd_urgent``, ``dr_data_wr_urgent``), counted while it is queued,
+over its read and its write together, in the cycles in which it could issue
+but a snoop data read, the fill or victim engine or the load held its way.
+Entries already looked up do not count towards the pressure, because a
+pipelined drain holds four or five of them at one store a cycle. A load that
+has replayed twice in a row (``ld_data_urgent``) goes ahead of every drain on
+its way and masks the queue's candidates there, so the replay bound holds
+(see `Replay bound`_). The urgency and pressure flags are flops.
 
 Tag copy 0 serves a fill tag write first and loads second. A load refused copy
 0 stays in C0 for that cycle. The load in C0 reads copy 0 in every cycle,
@@ -123,11 +136,19 @@ Row buffer
 ----------
 
 ``adl_data`` keeps one row buffer with the last row read by a load or a drain
-(valid bit, set, way, row and 128 bits). A load or drain read of that row is
-served from it without a macro enable. Each write to that row updates it,
+(valid bit, set, way, row and 128 bits). A granted load or drain read of that
+row is served from it without a macro enable. Such a read still holds its way
+in the grant rule, so ``adl_pipe`` and ``adl_data`` agree on the grants
+without ``adl_pipe`` seeing the buffer. Each write to that row updates it,
 and a fill write to its set and way clears it. The valid bit is reset. A load
 reaches the row buffer only after a tag hit, so the buffer does not serve a
 line that has since been invalidated and refilled.
+
+When a load and drains read macros in the same cycle, the buffer keeps the
+load's row, because the store of an in-place update then drains into the row
+that its load has just read and needs no macro read. Without a load read it
+keeps the row of the older drain read from a macro, and a read served from
+the buffer leaves it unchanged.
 
 Load pipeline
 =============
@@ -191,11 +212,9 @@ provided that no snoop data read and no fill or victim access takes its way
 while it is in C1. Without contention the response comes two cycles after the
 first C1 cycle. The five cycles are a cycle in which a fill response takes the
 response slot, which can happen only in the load's first C1 cycle, two cycles
-lost to drains, the cycle of the read, and C2. A drain stage becomes urgent
-only after losing two cycles, and the D1 read is asked only while D2 is free,
-so in the cycle in which the load becomes urgent no drain stage is urgent and
-the load wins its way. ``tb_pipe`` checks the bound on every load that meets
-the condition.
+lost to urgent drains or drains under pressure, the cycle of the read, and C2.
+After two replays the load goes ahead of every drain on its way. ``tb_pipe``
+checks the bound on every load that meets the condition.
 
 Stores and the store buffer
 ===========================
@@ -233,28 +252,65 @@ Drain pipeline
      - The oldest eligible entry that is not waiting on an MSHR is picked,
        and tag copy 1 is read.
    * - D1
-     - Tags are compared with the MESI and W flops. On an E or M hit the row
-       is read unless the mask is full or the row buffer holds it. A
-       transactional store needs E, or M with W set, and asks for a clean
-       copy on M with W clear. A miss, or an S hit, is handed to
+     - Tags are compared with the MESI and W flops, with the S2 downgrade or
+       invalidation and the victim invalidation of the same cycle applied.
+       An E or M hit enters the drain queue with its set, way, row and store
+       bytes. A transactional store needs E, or M with W set, and asks for a
+       clean copy on M with W clear. A miss, or an S hit, is handed to
        ``adl_miss`` as RD_UNIQUE, with the way of the S copy and the
        transactional flag, and the entry waits for that MSHR.
-   * - D2
-     - The state flops are checked again, with the same rule for a
-       transactional store. The merged row is written, the line becomes M
-       and, for a transactional store, W is set. The entry is freed.
+   * - Queue
+     - Up to four entries. Each cycle up to two row reads and two row
+       writes issue, each on a different way that no higher-priority client
+       holds. The read row is merged under the store bytes, and the write
+       makes the line M, sets W for a transactional store and frees the
+       store-buffer entry.
 
-A drain is cancelled and retried from D0 when its line is no longer E or M in
-the same way at D2, and when the snoop in S2 downgrades or invalidates its
-line in the D2 cycle. A drain in D2 while the snoop of its line is in S1
-completes, and the snoop then reads its data. Two drains to the same way
-alternate between the read of one and the write of the other. The abort edge
-cancels every drain in D0 to D2, and no drain request is raised in the abort
-cycle.
+D0 picks an entry whenever it is free, and it reads tag copy 1, which moves
+the entry to D1, only while the free slots at the start of the cycle exceed
+the entries in D1. Only a D1 hit takes a slot, so a D1 hit never waits for
+one, and the room check uses flops only, so the load's hit way does not reach
+the copy 1 request. A store-buffer entry that D0 has picked never
+takes a merge again, also after its queue entry is cancelled, because a store
+merged into it would become older than a younger entry of its row.
+
+The queue never reads the state flops. Its candidates are chosen from its own
+flops and the reservation vectors, writes first and then reads, oldest first,
+and the load's hit way masks them late (see `Macro priorities`_). An entry
+needs a read unless its mask is full, and a row served from the row buffer
+counts as that read. Two entries of one row issue in age order: the younger
+reads only after the older has written. The store's own bytes and mask stay
+in the store buffer, so forwarding is unchanged. The ports, the issue order
+and the counting of lost cycles are specified in `Unit interfaces
+<unit_interfaces.rst>`__, section Drain queue.
+
+A queued entry is cancelled and its store-buffer entry retried from D0 with
+its original mask when an S2 downgrade or invalidation, a victim invalidation
+or a fill install names its set and way, and the abort edge cancels every
+entry. No queued write issues in the cycle of such an event or of an abort.
+S1 matches D1 and every queue entry (``dr_q_valid``, ``dr_q_line``,
+``dr_q_tx``). A transactional match is a conflict, and a plain match makes
+the snoop treat the line as M, so data follows: the write either issues in
+the S1 cycle and the data read after S3 sees it, or it is cancelled at S2 and
+the store is written again after the line comes back.
+
+Without snoop data reads and fill or victim accesses on the ways of the queue,
+a queued entry is written within 28 cycles of entering the queue. It and the
+older entries make at most eight accesses. A cycle without one of them has a
+candidate masked by the load, which happens to each entry at most four times
+before it is urgent, and an urgent drain yields only to a load that has
+replayed twice, which is at most once for every two drain accesses on that
+way. A store accepted into an empty store buffer closes eight cycles after
+its acceptance, is picked in the next cycle and enters the queue at the end
+of D1, so it is written at most 39 cycles after its acceptance.
+``drain_starvation`` checks that bound (`Interface <interface.rst>`__,
+section Stores).
 
 A transactional store never writes an M line whose W is clear, because the
 home node must keep the line's value from before the transaction. Such a
-drain raises ``dr_clean_valid`` in D1, and ``adl_miss`` makes a clean copy
+drain raises ``dr_clean_valid`` in D1, unless a queued drain of the line would
+write in the middle of the copy, in which case it is cancelled and comes back
+later. ``adl_miss`` makes a clean copy
 (four row reads into a write-back entry and WR_CLEAN) when it takes the
 request. The drain is cancelled whether the request is taken or not. The line
 stays M until the WB_ACK of the copy turns it E, and the next pass of the
@@ -289,7 +345,8 @@ Snoop pipeline
    * - S1
      - Tags are compared with MESI, R and W. The address is matched against
        the write-back entries, the MSHRs, transactional loads in C1 and C2
-       and drains in D1 and D2. The signature is probed (adl-sig). The
+       and drains in D1 and in the drain queue. The signature is probed
+       (adl-sig). The
        outcome (final state, data source and conflict) is decided here and
        registered.
    * - S2
@@ -301,9 +358,13 @@ Snoop pipeline
      - SNP_RSP is sent when an RSP out credit is available, otherwise S3
        holds. The abort report leaves ``adl_txc``.
 
-When data is needed, its four rows are read in the cycles after S3 at the
-highest priority of the way, into a line buffer, and sent as one snoop data
-beat when a snoop data credit is available. The source is the line when the
+When data is needed, its four rows are read from S2 on at the highest
+priority of the way, into a line buffer, and sent as one snoop data beat when
+a snoop data credit is available. The read of each cycle is chosen in the
+cycle before and registered, so ``snp_data_way``, ``snp_data_row`` and the
+one-hot ``snp_resv_ways`` leave ``adl_snoop`` from flops. Lines are read one
+after the other in acceptance order, and S1 hands its line straight to the
+read register when no older line is waiting. The source is the line when the
 tag hits and the write-back entry only when the tag misses. A way whose snoop
 data has not been read yet is excluded from victim choice, and a write-back
 entry being read by a snoop is not freed by its WB_ACK until the read is done.
@@ -323,7 +384,8 @@ Conflicts
 The conflict check is made in S1 on the state flops and on the accesses that
 change them at the end of that cycle. A transactional load of the snooped line
 in C1 or C2 counts as R, also while it replays in C1 and whether it hits or
-misses, and a transactional drain of the line in D1 or D2 counts as W when the
+misses, and a transactional drain of the line in D1 or in the queue counts as
+W when the
 line hits. A conflict is SNP_INVAL on R, any snoop on W,
 or, in adl-sig, SNP_INVAL on a signature hit. It is registered into S2 and
 reaches ``adl_txc`` two cycles after the snoop is accepted, so
@@ -380,14 +442,15 @@ highest free entry, and only when no unacknowledged entry of its line exists
 and its way is not a chosen victim still to be evicted. It leaves the last
 free entry to a dirty victim that is waiting for one. The four rows of a copy
 are read through the data port of the fill engine in cycles the victim engine
-leaves free. While a line has an entry without its WB_ACK, every drain to the
-line is turned away (``dr_clean_busy``), so the line is not written while the
-home node may still take the copy. On the WB_ACK of a clean copy the line goes
-from M to E if it is still M. An entry is freed by its WB_ACK. An abort drops
-a clean copy whose REQ has not yet entered the REQ output register, unless a
-snoop is reading it, and releases the MSHRs that waited for it in the same
-edge, as a WB_ACK does. A WR_CLEAN
-already sent completes.
+leaves free. The engine counts the rows of the entry it reads, and
+``adl_miss_wb`` offers that entry until its last row has been captured. While
+a line has an entry without its WB_ACK, every drain to the line is turned away
+(``dr_clean_busy``), so the line is not written while the home node may still
+take the copy. On the WB_ACK of a clean copy the line goes from M to E if it
+is still M. An entry is freed by its WB_ACK. An abort drops a clean copy whose
+REQ has not yet entered the REQ output register, unless a snoop is reading it,
+and releases the MSHRs that waited for it in the same edge, as a WB_ACK does.
+A WR_CLEAN already sent completes.
 
 REQ and DAT out leave from output registers. A message takes its credit when
 it enters its register and is on the port in the next cycle, so no port
@@ -407,13 +470,57 @@ Fills
 =====
 
 A fill waits in one of two fill buffers. For a line not already in the set,
-the engine reads the set's tags and chooses a victim. A dirty victim is first
-copied into a write-back entry by four row reads, and the line is invalidated
-in the cycle in which that entry becomes visible to snoops, so a snoop always
-finds the dirty data in one of the two places. The four rows are written after
-the invalidation, and the tag write into both copies comes last, together with
-the granted state. An S upgrade writes into the recorded way and needs no
-victim.
+the engine reads the set's tags and chooses a victim. The victim's line is
+invalidated, a dirty victim is copied into a write-back entry by four row
+reads, the four new rows are written, and the tag write into both copies
+comes last, together with the granted state. An S upgrade writes into the
+recorded way and needs no victim, and an invalid way needs no invalidation.
+
+The data port of the engine is a register. Each access (request, write
+enable, way, row and write data) is decided one cycle ahead, and
+``fill_resv_ways`` names its way in the cycle it is made. The grant is the
+one ``adl_data`` gives: the access goes through unless the snoop reads the
+same way in that cycle, which ``adl_miss`` sees on the snoop's own registered
+request. A refused access is offered again. A row write is offered only when
+the way was not busy for a snoop in the cycle before.
+
+An E or M victim is evicted in two steps. In the first cycle the engine reads
+row 0 of the way without keeping the data. That read holds the way: no drain
+write and no load read of the macro can take it, so the line state cannot
+change except by a snoop, an abort or a commit. In that cycle the engine
+judges the line from the state flops (dirty, R, W, a clean copy, a busy way,
+a free write-back entry). It then either registers the invalidation for the
+next cycle or gives the way up and makes the choice again. The first cycle
+may coincide with the read of the set's tags, which the judgement needs for
+a dirty victim. A dirty victim is not invalidated while a snoop of its line
+is in S1, because that snoop's SNP_RSP would leave before the WR_BACK.
+
+In the invalidation cycle the way is accessed again (row 0 written for a
+clean victim, read for a dirty one), so the way is held from the judgement to
+the invalidation. A dirty victim's write-back entry is allocated in the
+invalidation cycle and becomes visible to snoops there, so a snoop always
+finds the dirty data in the line or in the entry. Its four rows are read from
+the invalidation cycle on, when no drain can write the line any more, and the
+fill then writes its rows. An S victim cannot turn dirty or take W, so its
+invalidation and first row write are registered straight from the cycle of
+the decision.
+
+A load served from the row buffer does not need the macro, so a
+transactional load can still set R on the victim in the judging cycle. If
+the invalidated line has R that the judgement did not see, the transaction
+aborts with ``CauseCapacity`` one cycle after the invalidation, unless the
+commit or an abort takes that cycle. In adl-sig such a line is not inserted
+into the signature for the same reason.
+
+The tag write leaves from flops as well. It is offered from the cycle after
+the last row write is granted until it is granted. Its R bit is taken in the
+cycle before each offer, from the MSHR marks and the S copy an upgrade
+overwrites. A mark that arrives later, from a load that joins the MSHR in the
+cycle of the write or a touch of the S copy in the cycle before, is registered
+in the write cycle. The set is then read again and its row written once more
+with R set, before the next fill reads its set. COMP_ACK of that fill waits
+for the second write, so no snoop of the line can arrive before R is set. An
+abort drops a second write that has not been granted.
 
 Loads waiting on the MSHR are answered from the fill buffer with their
 overlays. A transactional load that joins marks the MSHR, or its line in the
@@ -448,14 +555,18 @@ victim is:
 2. otherwise the pseudo-LRU way among ways with R and W clear,
 3. otherwise, in adl-sig, a way with R set and W clear.
 
-``adl_snoop`` sends the busy ways (``victim_busy_ways``) from a flop, for the
-set that ``adl_miss`` gave in the previous cycle (``victim_set``). They hold
-the lines still to be read and the line that S1 decides to read in that
-cycle. A second flop (``victim_busy_any``) is high while any line read is
-pending or decided in S1. While it is high, ``adl_miss`` chooses, evicts,
-writes rows and raises a capacity request only in a cycle whose set is the set
-of the previous cycle, so a change of set costs one cycle while a snoop reads
-a line.
+``adl_miss`` names its set of interest (``victim_set``) from a flop, which
+is loaded from the next state of the fill buffers. ``adl_snoop`` sends the
+busy ways (``victim_busy_ways``) from a flop, for the set that ``adl_miss``
+gave in the previous cycle. They hold the lines still to be read and the
+line that S1 decides to read in that cycle. A second flop
+(``victim_busy_any``) is high while any line read is pending or decided in
+S1. While it is high, ``adl_miss`` chooses, evicts, offers row writes and
+raises a capacity request only in a cycle whose set is the set of the
+previous cycle, so a change of set costs one cycle while a snoop reads a
+line. A choice reaches the MSHR table one cycle after it is made, and until
+then the fill buffers exclude the chosen way themselves. A chosen way turns
+away drain upgrades and clean copies until its invalidation is out.
 
 If only ways remain that a capacity abort would free, ``adl_miss`` raises
 ``capacity_abort_req``, ``adl_txc`` aborts with ``CauseCapacity`` and the
@@ -491,7 +602,7 @@ after their acceptance. The others are registered and act from the next
 cycle, so a store accepted with them is already in the store buffer.
 
 The outermost ``CtrlCommit`` waits until the store buffer is empty with no
-drain in D0 to D2, no transactional load is in C0 to C2, and no MSHR has a
+drain in D0, D1 or the queue, no transactional load is in C0 to C2, and no MSHR has a
 transactional waiter or a capacity request. Snoops and commit are ordered at
 S1. ``adl_txc`` evaluates the commit condition in the cycle that becomes the
 first commit cycle (``tx_commit``), from ``conflict_pending``, the abort
@@ -509,9 +620,9 @@ changes its line, the cycle in which ``CtrlAbort`` or the nesting
 ``CtrlBegin`` acts, and the cycle in which ``adl_txc`` sees
 ``capacity_abort_req`` or the registered ``irq_i``. At that edge all lines
 with W set become invalid, R, W and the signature clear, the store buffer is
-emptied, waiting loads lose their transactional mark, and all drains in D0
-to D2 and unsent clean-copy requests are cancelled. A cancelled D2 writes
-neither its row nor the state flops. A load in C1 in the abort cycle sets no
+emptied, waiting loads lose their transactional mark, and all drains in D0,
+D1 and the queue and unsent clean-copy requests are cancelled. No queued
+write issues in the abort cycle. A load in C1 in the abort cycle sets no
 R. A WR_CLEAN already sent cannot be recalled, which is why its WB_ACK checks
 the line state. A fill for a load that lost its mark does not set R.
 
@@ -525,7 +636,7 @@ in an abort cycle or in a commit cycle, where the commit wins.
 
 R is set in C1 for a transactional hit and at install for a transactional
 waiter, and an S upgrade keeps the R bit of the copy it overwrites. W is set
-by a transactional drain write in D2. The C1 rule that treats a line being
+by a transactional drain write from the queue. The C1 rule that treats a line being
 invalidated by S2 as invalid keeps R from being set on a line whose
 invalidation the snoop did not see. The gang clear and the gang invalidate
 are applied in ``adl_tag`` on the gated clock, ahead of every other state
@@ -682,10 +793,11 @@ net runs, where the top's own logic and the chip ports count as one block.
 its start and end point and the units it runs through, each unit named with
 the net on which the path enters it.
 
-The load path from the tag compare to the data-macro enable crosses three
-blocks in one cycle, and the data grant returns to ``adl_pipe`` in the same
-cycle. Its budget is given below, as times after the clock edge, on the
-driving and the receiving side of each crossing.
+The load path runs from the tag compare in ``adl_tag`` to the data-macro
+enable in ``adl_data`` and, inside ``adl_pipe``, to the load and drain grants,
+the drain write reports and the pick of D0, which counts the slots that the
+writes of the cycle free. Its budget is given below, as times after the clock
+edge, on the driving and the receiving side of each crossing.
 
 .. list-table:: Load path budget
    :header-rows: 1
@@ -703,14 +815,12 @@ driving and the receiving side of each crossing.
      - ``ld_data_req``
      - 1,705 ps
      - 1,749 ps
-   * - ``adl_data`` to ``adl_pipe``
-     - ``ld_data_gnt``
-     - 2,393 ps
-     - 2,474 ps
 
-The grant no longer reaches the tag-macro enable, because the load in C0
-reads copy 0 whatever C1 does, and the enable counters of ``adl_regs`` count
-registered pulses. The budget above was derived before these two cuts.
+The figures were derived by ``make synth`` when ``adl_data`` still returned
+the load grant (2,393 ps at the driver, 2,474 ps at the receiver), before the
+load in C0 read copy 0 whatever C1 does and before the enable counters of
+``adl_regs`` counted registered pulses. The grant is now computed on both
+sides, and no synthesis has been run since.
 
 Crossings
 ---------
@@ -737,6 +847,35 @@ register are listed below.
    * - ``victim_busy_ways``, ``victim_busy_any``
      - Flops in ``adl_snoop``. The ways answer the ``victim_set`` of the
        previous cycle, and the flag says whether any line read is pending.
+   * - ``victim_set``
+     - A flop in ``adl_miss_fill``, loaded from the next state of the fill
+       buffers.
+   * - ``snp_data_req``, ``snp_data_way``, ``snp_data_row``,
+       ``snp_resv_ways``
+     - The snoop's line read of each cycle is chosen in the cycle before.
+   * - ``fill_data_req``, ``fill_data_we``, ``fill_data_way``,
+       ``fill_data_row``, ``fill_data_wdata``, ``fill_resv_ways``
+     - The fill engine's access of each cycle is chosen in the cycle before.
+       Its grant is derived in ``adl_miss_fill`` from the snoop's registered
+       request, so ``fill_data_gnt`` is not used.
+   * - ``victim_inval_valid``, ``victim_inval_set``, ``victim_inval_way``
+     - Decided one cycle ahead, for an E or M victim in the judging cycle,
+       one cycle after the way is first held.
+   * - ``fill_tag_wr_req`` and its fields, ``fill_tag_wr_r`` included
+     - Offered from flops until granted. A mark that arrives in the write
+       cycle is set by a second read and write of the set.
+   * - Victim choice to the MSHRs (``rsv_valid``, ``rsv_id``, ``rsv_way``),
+       write-back allocation, signature insert, ``victim_wants``
+     - Registered in ``adl_miss_fill``. The victim rows read from
+       ``adl_data`` go to ``adl_miss_wb`` without passing through
+       ``adl_miss_fill``.
+   * - ``dr_q_valid``, ``dr_q_line``, ``dr_q_tx``
+     - Slot flops of the drain queue. S1 matches them instead of a write
+       grant of the same cycle.
+   * - Load and drain data grants
+     - Computed in ``adl_pipe`` and in ``adl_data`` from the reservation
+       vectors, the urgency and pressure flops, the drain candidates and
+       the load's hit way, so neither unit returns a grant.
 
 The following paths still cross two boundaries in one cycle. They are
 known limits of the present RTL.
@@ -747,35 +886,36 @@ known limits of the present RTL.
 
    * - Path
      - Reason
-   * - Snoop data read and fill row access to ``adl_data``, then the load
-       and drain grants back to ``adl_pipe``
-     - The reservation vector of ways registered one cycle ahead is not
-       built, so the grants are still returned by ``adl_data``.
-   * - Drain write grant to ``adl_tag`` (``dr_write_valid``) and to
-       ``adl_snoop`` (``dr_d2_valid``)
+   * - Drain write report to ``adl_tag`` (``dr_write_valid``)
      - The grant follows the load's hit way, and the state write is not
        yet registered.
-   * - Victim invalidation (``victim_inval_valid``) to ``adl_pipe`` and
-       ``adl_tag``, and victim choice to the MSHRs
-     - The eviction follows the line state read from ``adl_tag`` in the
-       same cycle.
    * - Load touch (``ld_touch_valid``) to ``adl_tag``
      - It follows the data grant of the hit way.
    * - Load and drain misses to ``adl_miss`` (``ld_miss_valid``,
        ``dr_miss_valid``) and their ready signals
      - They follow the tag compare of the same cycle.
-   * - Copy 1 and copy 0 grants (``dr_tag_gnt``, ``fill_tag_rd_gnt``,
-       ``fill_tag_wr_gnt``, ``ld_tag_gnt``)
+   * - Copy 1 and copy 0 grants (``fill_tag_rd_gnt``, ``fill_tag_wr_gnt``,
+       ``ld_tag_gnt``, and the drain's copy 1 grant, which ``adl_pipe``
+       computes from ``snp_tag_req`` and the fill requests)
      - They follow the snoop lookup, which is ``snp_valid_i`` through
        ``adl_snoop``.
    * - ``conflict_pending`` through ``adl_txc`` to ``tx_commit`` and
        ``victim_hold``
      - It follows the S1 tag compare.
-   * - Drain read grant to the copy 1 read of D0 (``dr_tag_req``)
-     - D0 reads copy 1 only when D1 frees, and D1 frees on the data grant.
-   * - Load and drain misses through the MSHR marks to the R bit of a fill
-       tag write (``fill_tag_wr_r``)
-     - The mark of a joining load is taken in the cycle of the tag write.
+   * - Load misses through the MSHR marks (``mshr_txld_now``) into the
+       flop of the second tag write in ``adl_miss_fill``
+     - The mark of a load that joins in the write cycle is taken in that
+       cycle.
+   * - Fill tag write grant (``fill_tag_wr_gnt``) to the MSHRs
+       (``install_valid``) and to ``adl_pipe`` (``mshr_done_valid``)
+     - The grant follows the snoop lookup of the same cycle.
+   * - ``comp_ack_ready`` from ``adl_snoop`` through the fill buffers to the
+       MSHRs (``free_valid``) and the fill credit, and ``sb_mshr_wait`` from
+       ``adl_pipe`` through the fill buffers to ``comp_ack_valid``
+     - COMP_ACK and the free of its MSHR are decided in the cycle of the
+       handshake.
+   * - ``snp_wb_hit`` from ``adl_miss_wb`` through S1 back to
+       ``adl_miss_wb`` (``snp_wb_hold``)
+     - S1 holds the entry it matches in the same cycle.
    * - Clean-copy request to the write-back buffer (``dr_clean_valid``)
-     - It follows the drain compare and the victim invalidation of the
-       same cycle.
+     - It follows the drain compare of the same cycle.

@@ -99,8 +99,12 @@ Plain path
      -
      - exists
    * - ``reset_mid_traffic``
-     - Reset with every channel busy, at many points. No response after
-       reset for a request before it. Traffic resumes cleanly.
+     - Reset with every channel busy, at many points. In every third trial
+       the home node also probes pool lines in the last six cycles before
+       the reset, so snoops are queued and sent across it, and in another
+       third the core loads lines outside the pool, so read requests are
+       sent up to the reset. No response after reset for a request before
+       it. Traffic resumes cleanly.
      -
      - exists
    * - ``reset_lost_data``
@@ -156,10 +160,10 @@ Plain path
      - exists
    * - ``drain_starvation``
      - A spin loop of loads on the line of a pending store, or on another
-       line of its way. A snoop 1,000 cycles after the store is accepted
+       line of its way. A snoop 39 cycles after the store is accepted
        (``+drain_window``), while the loop still runs, must find it in the
-       line. The interface specifies no visibility bound, so the window is
-       the test's own progress limit and not a limit of the specification.
+       line, which is the bound of the interface for a store accepted into
+       an empty store buffer.
      - DR9
      - exists
    * - ``warmup_spread``
@@ -438,9 +442,10 @@ at most five cycles after the cycle in which it entered C1.
      - exists
    * - ``victim_vs_queued_write``
      - A single-doubleword store to a dirty victim while loads of another
-       line of its way run, accepted from 19 cycles before to 5 cycles after
-       the fill that evicts it. The store must be in the write-back data or
-       fetch the line again, both must occur, and a peer must read it.
+       line of its way run, accepted cycle by cycle from 27 cycles before to
+       6 cycles after the fill that evicts it. The store must be in the
+       write-back data or fetch the line again, both must occur, and a peer
+       must read it.
      -
      - exists
    * - ``fill_vs_queued_entry``
@@ -503,8 +508,11 @@ with expected values from a small model of the unit's rules in
      - Checks
      - Status
    * - ``tb_data``
-     - Per-way priority, urgent drains, loads under occupancy pressure, row
-       buffer hits, updates and clears, enable count, reset in mid-traffic.
+     - Per-way priority with reservation vectors and two drain read and
+       write ports, urgent drains, loads under pressure and loads that have
+       replayed twice, row buffer hits, updates and clears and the row kept
+       when a load and drains read together, enables and read data against
+       the testbench's own grant model, reset in mid-traffic.
      - exists
    * - ``tb_tag``
      - Hit compare, state-write priority, fill install into both copies,
@@ -514,9 +522,11 @@ with expected values from a small model of the unit's rules in
      - Merging, forwarding, same-cycle store and load, lazy drain, replay
        with a younger store, fill-response priority, snoop kill in C1, fill
        errors, drain urgency and load pressure with the replay bound, COMP_ACK
-       hold, aborts with a drain in D0, D1 and D2, transactional marks of
-       loads and stores, stores and loads in ABORTED, random traffic with
-       and without reset.
+       hold, aborts with a drain in D0, D1 and the queue, transactional marks
+       of loads and stores, stores and loads in ABORTED, random traffic with
+       and without reset. The load grant and both drain write reports are
+       compared every cycle with the testbench's own grant rule, and every
+       drain candidate must own its line on a way no reservation holds.
      - exists
    * - ``tb_miss``
      - MSHR merging, load-wait pool and overlays, write-back buffer, fills
@@ -539,6 +549,18 @@ with expected values from a small model of the unit's rules in
      - Signature inserts, probes and clears against hash indexes computed
        outside the RTL, inserts dropped in a clearing cycle or with the
        gated clock stopped.
+     - exists
+   * - ``tb_dqueue``
+     - ``adl_pipe_dqueue`` against a model of its issue rule: two writes
+       and two reads a cycle on distinct ways outside the reservations, age
+       order and the order of entries of one row, the load against
+       candidates on its way with urgency after four lost cycles and
+       pressure, the merged row of a read, cancellation by S2, victim
+       invalidation, fill install and abort with no write in that cycle,
+       and the ``free``, ``retry`` and ``queued`` bits. Directed cases and
+       60,000 random cycles in three mixes, every output compared in every
+       cycle, at least twelve checks a cycle, and every counted case must
+       occur.
      - exists
    * - ``tb_regs``
      - Register map against the C header (parsed as text and compiled),
@@ -1113,8 +1135,9 @@ depth given.
    * - ``miss.sby``
      - A read request names a free MSHR, and each fill gets one COMP_ACK and
        one completion and is held in a fill buffer until both. With the
-       neighbours granting at once, each fill completes within 20 cycles.
-     - prove at depth 16, cover to 24, progress bmc to 28
+       neighbours granting at once and the line state of a held way kept,
+       each fill completes within 24 cycles.
+     - prove at depth 16, cover to 24, progress bmc to 32
    * - ``snoop.sby``
      - SNP_RSP within 8 cycles and once per snoop, SNP_INVAL answered I and
        taking its line to I, the time of the conflict report, and a
@@ -1133,8 +1156,14 @@ depth given.
        except a fence.
      - prove at depth 12, cover to 32
    * - ``single_writer.sby``
-     - The single-writer property at the fabric port, described below.
-     - bmc to depth 12 on each build from reset or a warm set, cover to 18
+     - The single-writer property at the fabric port on the whole block,
+       described below.
+     - bmc to depth 12 on each build from reset or a warm set, cover to 21
+   * - ``single_writer_units.sby``
+     - The same properties on ``adl_tag``, ``adl_miss`` and ``adl_snoop``
+       with the pipes as free inputs, described below.
+     - bmc to depth 9 on each build from reset or a warm set, cover to 15,
+       race cover to 11
 
 The single-writer proof runs on the whole block in a reduced configuration
 with 4 MSHRs, 2 load-wait and 2 overlay entries, 6 store-buffer entries, 2
@@ -1205,69 +1234,308 @@ from step 4 in every run.
 
 .. list-table:: Single-writer cover points
    :header-rows: 1
-   :widths: 26 56 18
+   :widths: 24 52 12 12
 
    * - Cover point
      - Event
-     - Step
+     - Step, whole block
+     - Step, units
    * - ``c_snoop_downgrade``
      - SNP_SHARED takes an M line to S, and its SNP_RSP carries data.
      - 9
+     - 6
    * - ``c_goes_m``
      - A store turns the chosen line from E to M.
      - 10
+     - 3
    * - ``c_snoop_writeback``
      - A snoop of the line is answered with data from a WR_BACK that has no
        WB_ACK yet.
-     - 13
+     - 15
+     - 11
+   * - ``c_snoop_beat``
+     - The data beat of an SNP_RSP of the line with data.
+     - not a cover point
+     - 11
    * - ``c_writeback_beat``
      - The data beat of a WR_BACK of the line, evicted dirty by a fill of
        another line of its set.
-     - 16
+     - 18
+     - 14
 
-The proof is bounded to depth 12 on both builds, that is steps 0 to 11.
-It takes in a line going M and a snoop downgrade with owner data, and ends
-before the snoop that meets a write-back and the write-back's data beat.
-The aim of eight steps past the deepest cover point (depth 25) is not met,
-and the proof is not unbounded. Traces through a write-back of the line are
-longer than the proof, so the rules on its snoop data and its beat are
-checked only in simulation.
+The whole-block proof is bounded to depth 12 on both builds, that is steps
+0 to 11. It takes in a line going M and a snoop downgrade with owner data,
+and ends before the snoop that meets a write-back and the write-back's data
+beat. Eight steps past its deepest cover point would need depth 25.
 
-.. list-table:: Single-writer task times (``make formal``, bitwuzla)
+The unit-level proof (``single_writer_units.sby``) checks the same five
+properties, with the same monitor and home node, on ``adl_tag``,
+``adl_miss`` and ``adl_snoop`` in the same configuration. These are the
+units that hold and change line state. The load and drain pipes, the data
+array, the transaction controller and the signature are replaced by free
+inputs, limited by the rules in the table below. The drain queue is
+replaced by four slots in the harness. A slot is filled from a D1 hit in the
+lowest free slot, holds its line, way and transactional flag, and is freed
+by its write or cancelled by an abort or by a snoop update, victim
+invalidate or granted fill tag write of its set and way. The slots drive
+``dr_q_valid``, ``dr_q_line`` and ``dr_q_tx`` of ``adl_snoop``. The queue's
+choice of which slot writes and when, its row order and its data reads are
+left free within the rules, so the slots keep every trace of the queue and
+add more. No tool checks this, and it rests on a reading of
+``adl_pipe_dqueue`` and ``adl_pipe_drain``. The inputs that no rule limits
+take any value in every cycle, which adds traces and removes none.
+They are the tag lookups of both pipes, the data grants and read data, the
+transactional loads in C1 and C2, ``fill_rsp_ready``, ``sb_mshr_wait``,
+``tx_active``, ``victim_hold`` and ``sig_hit``. The link may come up in the
+first cycle after reset, earlier than ``adl_l1`` raises it, which also only
+adds traces. Reset is held for the first cycle only, and later resets are
+free.
+
+The chosen line's set is fixed to set 0, and the script makes the
+line-state, R, W and pseudo-LRU flops of every other set free in every cycle
+(the Yosys ``abstract -state`` pass). The free flops keep every trace of the
+other sets. Set 0 stands for every set because the three units treat sets
+alike. No tool checks this, but a search of the three units for arithmetic
+on set numbers found only the one-hot set decodes of ``adl_tag``. In one
+comparison at a similar load, the run with set 0 began step 6 after 25 s
+and the run with the set left to the solver after 39 s. The line state and
+pseudo-LRU bits of set 0 are free in the reset cycle and limited in the
+first cycle after it by the warm-start rule of the whole-block proof. The
+harness and script name ``mesi_q``, ``lru_q``, ``r_q`` and ``w_q`` of
+``adl_tag`` and the tag macro instances inside it, so a change of those
+names must be carried into them.
+
+.. list-table:: Unit-level rules for the replaced units
    :header-rows: 1
-   :widths: 16 40 18 26
+   :widths: 26 54 20
+
+   * - Assumption
+     - Rule
+     - Source
+   * - ``u_load_miss``, ``u_load_touch``, ``u_load_one``
+     - A load misses only on a line that no valid way of its set holds,
+       unless a snoop or victim invalidate removes that way in the same
+       cycle. A hit touches a valid way that is not being removed. A miss and
+       a touch do not come in the same cycle.
+     - C1 of ``adl_pipe_load``
+   * - ``u_load_room``, ``u_load_tx``
+     - A load miss comes only while ``ld_miss_room1`` is high and has byte
+       enables set. A transactional miss or touch comes only while
+       ``tx_active`` is high.
+     - Pipe and miss unit
+   * - ``u_drain_miss``, ``u_drain_upgrade``
+     - A drain miss names a line that no valid way holds, or it is an upgrade
+       naming the way that holds the line in S.
+     - D1 of ``adl_pipe_drain``
+   * - ``u_drain_clean``
+     - A clean copy is asked for by a transactional drain whose way holds the
+       line in M with W clear, and only while no queue slot holds the line.
+     - Clean copies
+   * - ``u_drain_free``, ``u_drain_one``, ``u_drain_tx``
+     - A drain miss, clean copy or queue entry does not come while
+       ``dr_clean_busy`` is high or in an abort cycle, and a miss or clean
+       copy not for a way that a snoop update or victim invalidate hits in
+       that cycle. At most one of the three comes, and a transactional one
+       comes only while ``tx_active`` is high.
+     - D1 of ``adl_pipe_drain``
+   * - ``u_drain_go``
+     - A D1 hit enters the queue only while a slot is free, on a way that
+       holds the line E or M and that no snoop update or victim invalidate
+       hits in that cycle. A transactional hit needs E or W set, and a plain
+       one W clear.
+     - D1 of ``adl_pipe_drain``
+   * - ``u_write_owned``, ``u_write_apart``
+     - Each of the two write reports takes a valid slot and reports its set,
+       way and transactional flag. The way is held E or M, never M with W
+       clear for a transactional store, and the write is never granted in an
+       abort cycle or in a cycle in which a snoop update, victim invalidate,
+       granted fill tag write or clean acknowledge hits that way. The two
+       reports of a cycle name different ways.
+     - Drain queue
+   * - ``u_tx_edges``
+     - At most one of ``tx_abort``, ``tx_commit`` and ``tx_gang_clear`` is
+       high in a cycle.
+     - Transaction control
+   * - ``u_clean_snoop``, ``u_snoop_clean``
+     - No snoop of the chosen line is accepted from the cycle its clean copy
+       is taken until the WB_ACK of its WR_CLEAN or the next reset, and no
+       clean copy of it is asked for while a snoop of it is open.
+     - Known issue below
+
+The sources are sections of `Unit interfaces <unit_interfaces.rst>`__ and
+the stage logic of the pipes as read. No task checks these rules as
+assertions on the pipes. The whole-block proof runs the real pipes with
+these units, to its own depth. The unit-level cover task runs in the
+environment of its proof with no further narrowing, so every trace it finds
+is a trace of the proof.
+
+A snoop of a line that is absent but has an unacknowledged write-back entry
+is answered with data from the entry, and a snoop of a present line with a
+clean copy pending is answered from the line, as the Snoops section of
+`Interface <interface.rst>`__ prescribes. Neither cancels the entry. When
+the entry's WR_CLEAN or WR_BACK has not left by then, it leaves after
+ownership has passed to the home node, and ``p_writeback_unique`` fails,
+as does ``p_wb_beat_owner`` for its beat. The home-node guarantees of the
+same chapter let the home node drop the data of a write-back from a block
+that is no longer the owner, so the fabric contract holds, but the
+single-writer rule here and the simulation checker ``a_single_writer_wb``
+do not allow it. The whole-block proof is too short to reach either case.
+Both are known issues until either ``adl_miss`` stops sending such a
+message or the rule allows it. The ``race`` task runs without the rules
+``u_clean_snoop`` and ``u_snoop_clean`` and shows both cases.
+
+.. list-table:: Write-backs sent after a snoop took the line
+   :header-rows: 1
+   :widths: 20 62 18
+
+   * - Cover point
+     - Trace
+     - Step
+   * - ``c_clean_after_snoop``
+     - The line starts M in the warm set. A snoop of the line is accepted at
+       step 3, a transactional drain of the line in D1 has its clean copy
+       taken at step 4, the SNP_RSP leaves at step 6, and the WR_CLEAN at
+       step 7.
+     - 7
+   * - ``c_writeback_after_snoop``
+     - The line starts E. Drains enter the queue at steps 1 to 3, and a
+       queued write at step 2 makes the line M. A fill of another line of
+       its set arrives at step 4, the line is invalidated as its victim at
+       step 8, a snoop of the line is answered at step 9, and the WR_BACK
+       leaves at step 10.
+     - 10
+
+The proof tasks assume the two rules, because the clean-copy case comes
+early enough to end the proof at step 7. This also leaves snoop data of the
+line during a clean copy unchecked. The dirty-victim case needs step 10, so
+the proof tasks at depth 9 do not reach it and no rule removes it. A deeper
+bound fails there until the issue is settled.
+
+The unit-level proof is bounded to depth 9 on both builds, that is steps 0
+to 8. It ran to depth 10 in 934 s and 872 s on a loaded machine, and in a
+``make formal`` run beside a synthesis and a layout both tasks reached the
+1,200 s task limit at depth 10, so the tasks run to depth 9. It takes in the line going M through a queued write and a snoop
+downgrade with data. It ends before the snoop that meets a WR_BACK and the
+first snoop data beat of the line, both at step 11, and before the WR_BACK
+data beat at step 14. ``p_snoop_beat_owner`` is therefore not exercised
+by it, and the WR_BACK beat is checked only in simulation. With the drain
+queue and the registered fill, victim and snoop accesses, the snoop that
+meets a WR_BACK moved from step 9 to step 11 and out of the bound. Whether
+the whole-block proof meets a snoop data beat of the line by step 11 was
+not checked. The aim of eight steps past the deepest cover point is not met
+by either proof, and neither is unbounded.
+
+.. list-table:: Single-writer faults, deliberate test faults applied to scratch copies only
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Property
+     - One-line fault
+     - Unit-level ``base`` bmc
+   * - ``p_held_unique``
+     - ``adl_tag``, the snoop update never lowers the line state
+       (``1'b0 &&`` added to its condition)
+     - fails at step 7, also with the drain queue slots
+   * - ``p_writeback_unique``
+     - ``adl_miss_wb``, a clean copy keeps its line with the lowest tag bit
+       inverted
+     - fails at step 3
+   * - ``p_snoop_data_owner``
+     - ``adl_snoop``, a line in S is answered with data
+       (``s1_line_data = s1_mesi != MesiI``)
+     - fails at step 6
+   * - ``p_wb_beat_owner``
+     - harness, a write-back records the inverse of the flag as its owner
+     - fails at step 8
+   * - ``p_snoop_beat_owner``
+     - harness, a snoop answered with data records the inverse of its
+       owner
+     - passes at depth 10, fails at step 11 at depth 12 (see below)
+
+The beat rules take their owner from the record of their message, and an RTL
+fault that sends a message without ownership breaks the message's rule in
+the same step or earlier, so the faults for the two beat rules are in the
+harness. Each fault was run with the unit-level ``base`` task before the
+drain queue was added, and only the ``p_held_unique`` fault was run
+again on the current harness (``base`` at depth 9, 162 s). The first
+snoop data beat of the line comes at step 11, so the ``p_snoop_beat_owner``
+fault was also run at depth 12. There ``p_writeback_unique`` fails first, at
+step 10, by the dirty-victim case above, so a second copy with that fault
+and with ``p_writeback_unique`` and ``p_wb_beat_owner`` removed was run, and
+``p_snoop_beat_owner`` failed at step 11.
+
+.. list-table:: Single-writer task times (bitwuzla)
+   :header-rows: 1
+   :widths: 22 36 18 24
 
    * - Task
      - Result
      - Time
      - Machine load
-   * - ``base``
+   * - ``single_writer.base``
      - passed, bounded to depth 12
      - 374 s (346 s CPU)
      - 9.7 (8.6 to 11.7)
-   * - ``sig``
+   * - ``single_writer.sig``
      - passed, bounded to depth 12
      - 354 s (336 s CPU)
      - 11.3 (9.4 to 12.0)
-   * - ``cover``
-     - every point reached by step 16
-     - 406 s (377 s CPU)
+   * - ``single_writer.cover``
+     - every point reached by step 18 (cover to 21, run in ``make formal``
+       beside a synthesis and a layout)
+     - 828 s
      - 10.6 (8.6 to 13.5)
+   * - ``single_writer_units.base``
+     - passed, bounded to depth 10 (depth 9 in the task file)
+     - 934 s (882 s CPU)
+     - 13.1 (8.3 to 17.8)
+   * - ``single_writer_units.sig``
+     - passed, bounded to depth 10 (depth 9 in the task file)
+     - 872 s (830 s CPU)
+     - 13.1 (8.3 to 17.8)
+   * - ``single_writer_units.cover``
+     - every point reached by step 14
+     - 307 s (312 s CPU)
+     - 10.7 (7.9 to 13.3)
+   * - ``single_writer_units.race``
+     - both race covers reached, by step 10
+     - 152 s (139 s CPU)
+     - 13.3 (11.8 to 14.4)
 
-Each task was run with the sby command that ``make formal`` uses, beside
-one other task of this proof. The time is the elapsed time that sby
-reported, with the CPU time, which ``make formal`` prints, in brackets. The
-load is the one-minute load average of the eight-core machine, mean and
-range over samples taken every 30 seconds during the run, with other work
-on the machine. Step 11 takes most of each proof task.
+The whole-block rows were measured with ``make formal``, beside one other
+task of their proof, before the unit-level tasks were added. The unit-level
+rows come from ``sby -f dv/formal/single_writer_units.sby`` with the task
+name (``base`` beside ``sig``, ``race`` beside a depth-13 run of ``cover``,
+and ``cover`` alone). The time is the elapsed time that sby reported, with
+the CPU time that sby reported in brackets. The load is the one-minute load
+average of the eight-core machine, mean and range, with other work on the
+machine. For the ``race`` and ``cover`` rows it was sampled every 30 seconds
+during the run.
+For ``base`` and ``sig`` it is ten readings, four in the first 13 minutes
+and six in the last three. The last step takes most of each proof task.
+The four unit-level tasks add 2,163 s of CPU time.
 
-The engines were compared on the RTL before the set-indexed line-state
-ports. Yices and abc ``bmc3`` spent more than two and four minutes on step
-4, where the pipes first see the warm set, and boolector more than six
-minutes on step 9, so each task runs bitwuzla alone. A depth-26 run of the
-adl-base task with bitwuzla finished step 11 after 5 minutes 50 seconds and
-was stopped two minutes into step 12, at a load of about 13. Abc ``pdr``,
-tried for an unbounded result, was stopped after three minutes at frame 9.
+The engines were compared on the whole block before the set-indexed
+line-state ports. Yices and abc ``bmc3`` spent more than two and four
+minutes on step 4, where the pipes first see the warm set, and boolector
+more than six minutes on step 9, so each task runs bitwuzla alone. A
+depth-26 run of the adl-base task with bitwuzla finished step 11 after 5
+minutes 50 seconds and was stopped two minutes into step 12, at a load of
+about 13. Abc ``pdr``, tried for an unbounded result, was stopped after three
+minutes at frame 9.
+
+On the unit-level harness the time of each bitwuzla step grows quickly.
+Steps 7, 8 and 9 took 73 s, 104 s and 376 s in one run of the adl-base task
+and 79 s, 165 s and 370 s in one run of the adl-sig task, so depth 21 is out
+of reach. Boolector, with set 0, took 67 s for step 4 and had not finished
+step 5 after four minutes. With the set left to the solver, yices had not
+finished step 2 after three minutes and abc ``bmc3`` had not finished frame
+2 after two, and ``bmc3`` with set 0 had not finished frame 2 after 90
+seconds. K-induction at depth 6 with set 0 fails from a state that no run
+reaches (the line held M in several ways), and the invariants that would
+tie the MSHRs, write-back entries and snoop queue to the monitor have not
+been written. Abc ``pdr`` with set 0 was stopped after 14 minutes at frame
+9 with none of the five properties proved.
 
 The same rules are concurrent assertions (``a_single_writer_held``,
 ``a_single_writer_wb``, ``a_single_writer_snoop`` and
@@ -1306,12 +1574,15 @@ gives every generated file that the fault leaves unchanged. Rows run
 top-level test first and then the unit testbenches from the largest down,
 so that no long build starts last. The copy of a killed mutant is removed
 and its log kept.
-In the last whole run (``make mutants NPROC=2``, after ``make test-builds``
-of the eight unit testbenches), 1,264 compilations of 1,758 came from the
-cache.
+The last whole run (``MUTANT_JOBS=2 make mutants NPROC=2``, two rows at a
+time with one build job each, on a compiler cache already filled by earlier
+builds) took 1,650 s, and 2,505 compilations of 3,098 came from the cache.
 
-The table holds 73 rows. Six rows (m18, m19, m20, m22, m26 and m28) were
-removed because their lines were rewritten for transactions. Rows m31 to
+The table holds 87 rows. Six rows (m18, m19, m20, m22, m26 and m28) were
+removed because their lines were rewritten for transactions, and two (m21
+and m27) because the registered victim and tag-write logic of
+``adl_miss_fill`` replaced their lines, and three (m83, m86 and m87) because
+the queue's candidate choice was rewritten. Rows m31 to
 m53 cover the transactional logic and were drawn unit by unit from
 ``adl_txc`` (6), ``adl_tag`` (6), ``adl_snoop`` (6), ``adl_sig`` (1) and
 ``adl_regs`` (4). Rows m54 to m69 were drawn with ``draw.py --regions tx``
@@ -1341,6 +1612,44 @@ now counts the rows read for each snoop and compares the busy flag with the
 line reads its scoreboard held in the previous cycle. Both rows were killed on
 the next run.
 
+When the drain queue replaced D2, four rows lost their lines and were moved
+to the lines that took over their function, with the same operator: m06 to
+the row-buffer update by write port 0 of ``adl_data``, m29 to the merge of
+the two reservation vectors there, m37 to the gang invalidate of a
+transactional drain write in ``adl_tag``, and m25 to the busy flag of the
+drain with the queue, whose waiver rests on the busy proof over the queue.
+The rows whose text moved in ``adl_tag`` and ``adl_snoop`` were given their
+new line numbers. Of these rows and the other rows of ``adl_pipe`` and
+``adl_data``, m02, m04, m06 to m09, m14, m16, m17, m23, m24, m29, m37 and
+m70 were run again (``bash dv/mutants/run.sh`` with their ids) and killed,
+and m25 survived as waived. The 21 rows of ``adl_tag`` and ``adl_snoop``
+whose lines moved (m13, m15, m30, m44 to m48, m54, m56, m58, m59, m61, m63 to
+m65, m67, m72, m74, m77 and m78) were run again the same way and killed.
+
+Rows m80 to m95 were drawn over the drain queue and the registered macro
+accesses, with ``--region`` ranges taken from the lines that the queue and the
+registered accesses added or changed. Eight rows (m80 to m87, ``tb_dqueue``) come from the whole
+of ``adl_pipe_dqueue``. Four (m88 to m91, ``tb_data``) come from the changed
+lines of ``adl_pipe_drain`` and ``adl_data`` together, and the draw fell on
+the way arbitration, a macro enable and the row-buffer hit of ``adl_data``,
+so the new D0 and D1 lines of the drain have no new row. Four (m92 to m95)
+come from the registered victim outputs of ``adl_miss_fill`` (``tb_miss``)
+and the row counter and line-read flops of ``adl_snoop`` (``tb_snoop``).
+m85 sets the slot-clash flag of ``adl_pipe_dqueue``, which feeds only the
+assertion that no store-buffer entry sits in two slots, so it is killed by
+that assertion and tests no function. All 16 were killed on their first run
+(``bash dv/mutants/run.sh`` with their ids) and again in a whole run, so
+no check was added for them. The queue's candidate choice was then rewritten
+as parallel age compares, so the lines of m83, m86 and m87 are gone and those
+rows were removed. Rows m96 to m98 were drawn over the new choice lines
+(``--region`` over the choice functions and assignments, ``tb_dqueue``) and
+were killed, as were the moved rows of ``adl_pipe_dqueue`` when run again.
+
+When the registered victim and tag-write logic replaced the old lines of
+``adl_miss_fill``, rows m21 and m27 were removed. The 27 rows whose text
+moved in ``adl_pipe_drain``, ``adl_miss_fill`` and ``adl_snoop`` were given
+their new line numbers, and each still matches exactly one line of its file.
+
 Every row names a unit testbench except m10, so the table needs no top-level
 build beyond that one.
 
@@ -1351,15 +1660,18 @@ build beyond that one.
    * - Rows
      - Tests
      - Result
-   * - m01 to m53 (47 rows)
+   * - m01 to m53 (45 rows)
      - unit testbenches, ``random_plain`` for m10
-     - 46 killed, m25 survived (waived), none without a verdict
+     - 44 killed, m25 survived (waived), none without a verdict
    * - m54 to m69 (16 rows)
      - ``tb_tag``, ``tb_txc``, ``tb_snoop``, ``tb_sig``, ``tb_miss``
      - 16 killed
    * - m70 to m79 (10 rows)
      - ``tb_pipe``, ``tb_snoop``, ``tb_sig``, ``tb_miss``
      - 10 killed (m76 and m77 after the checks above)
+   * - m80 to m98 without m83, m86 and m87 (16 rows)
+     - ``tb_dqueue``, ``tb_data``, ``tb_miss``, ``tb_snoop``
+     - 16 killed (m85 by an assertion of the unit)
 
 Gate-level run
 --------------

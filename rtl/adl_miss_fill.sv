@@ -76,8 +76,11 @@ module adl_miss_fill
     output logic [          WayWidth-1:0] fill_data_way_o,
     output logic [DataMacroAddrWidth-1:0] fill_data_row_o,
     output logic [           RowBits-1:0] fill_data_wdata_o,
-    input  logic                          fill_data_gnt_i,
-    input  logic [           RowBits-1:0] fill_data_rdata_i,
+    output logic [           NumWays-1:0] fill_resv_ways_o,
+    input  logic                          snp_data_req_i,
+    input  logic [          WayWidth-1:0] snp_data_way_i,
+    input  logic                          snp_miss_valid_i,
+    input  logic [     LineAddrWidth-1:0] snp_miss_line_i,
 
     // write-back buffer
     input  logic                     wb_free_avail_i,
@@ -88,7 +91,6 @@ module adl_miss_fill
     output logic                     wb_row_valid_o,
     output logic [        WbIdW-1:0] wb_row_idx_o,
     output logic [  RowSelWidth-1:0] wb_row_sel_o,
-    output logic [      RowBits-1:0] wb_row_data_o,
 
     // clean copies in the write-back buffer
     input  logic [        WbNum-1:0]                    wb_copy_pending_i,
@@ -102,8 +104,6 @@ module adl_miss_fill
     input  logic [        WbIdW-1:0]                    copy_rd_idx_i,
     input  logic [     SetWidth-1:0]                    copy_rd_set_i,
     input  logic [     WayWidth-1:0]                    copy_rd_way_i,
-    input  logic [  RowSelWidth-1:0]                    copy_rd_row_i,
-    output logic                                        copy_rd_gnt_o,
 
     // snoop unit
     output logic [SetWidth-1:0] victim_set_o,
@@ -133,8 +133,9 @@ module adl_miss_fill
 
   typedef enum logic [1:0] {
     VictimEvict = 2'd0,
-    VictimCopy  = 2'd1,
-    VictimWrite = 2'd2
+    VictimJudge = 2'd1,
+    VictimCopy  = 2'd2,
+    VictimWrite = 2'd3
   } victim_phase_e;
 
   function automatic logic [FillIdW-1:0] lowest_fill(input logic [FillNum-1:0] vec);
@@ -174,6 +175,20 @@ module adl_miss_fill
   logic          [    FillNum-1:0]               fb_installed_q;
   logic          [    FillNum-1:0]               fb_acked_q;
 
+  // second tag write of an install that missed a mark
+  logic                                          rw_pend_q;
+  logic                                          rw_read_q;
+  logic          [   SetWidth-1:0]               tw_set_q;
+  logic          [    FillIdW-1:0]               rw_fb_q;
+
+  // next state of the fields that decide victim_set and the tag write
+  logic          [    FillNum-1:0]               valid_d;
+  logic          [    FillNum-1:0]               error_d;
+  logic          [    FillNum-1:0]               chosen_d;
+  logic          [    FillNum-1:0]               rows_done_d;
+  logic          [    FillNum-1:0][SetWidth-1:0] set_d;
+  logic          [    FillNum-1:0][ FillNum-1:0] older_d;
+
   // victim engine
   victim_phase_e                                 phase_q;
   logic          [RowSelWidth-1:0]               row_q;
@@ -208,6 +223,8 @@ module adl_miss_fill
   assign choose_fb   = oldest_fill(choose_mask, fb_older_q);
   assign choose_set  = fb_set_q[choose_fb];
 
+  // A choice reaches the mshr table one cycle later, so the ways chosen by the fill
+  // buffers are excluded here as well.
   always_comb begin
     choose_reserved = '0;
     for (int m = 0; m < MshrNum; m++) begin
@@ -215,24 +232,35 @@ module adl_miss_fill
         choose_reserved[mshr_rsv_way_i[m]] = 1'b1;
       end
     end
+    for (int f = 0; f < FillNum; f++) begin
+      if (fb_valid_q[f] && fb_chosen_q[f] && (fb_set_q[f] == choose_set)) begin
+        choose_reserved[fb_way_q[f]] = 1'b1;
+      end
+    end
   end
 
-  assign choose_busy = (victim_set_o == choose_set) ? victim_busy_ways_i : '0;
-
-  // the busy ways answer the set of the previous cycle, so while a snoop reads a line
-  // nothing acts on them until that set holds
+  // The set leaves from a flop, loaded from the next state of the fill buffers. The busy
+  // ways answer the set of the previous cycle, so while a snoop reads a line nothing
+  // acts on them until that set holds.
+  logic [SetWidth-1:0] focus_set;
+  logic [SetWidth-1:0] focus_d;
+  logic [SetWidth-1:0] victim_set_q;
   logic [SetWidth-1:0] busy_set_q;
   logic                busy_fresh;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_set_q <= '0;
+      victim_set_q <= '0;
+      busy_set_q   <= '0;
     end else begin
-      busy_set_q <= victim_set_o;
+      victim_set_q <= focus_d;
+      busy_set_q   <= victim_set_o;
     end
   end
 
+  assign victim_set_o = victim_set_q;
   assign busy_fresh = busy_set_q == victim_set_o || !victim_busy_any_i;
+  assign choose_busy = (victim_set_o == choose_set) ? victim_busy_ways_i : '0;
 
   // a way whose line has an unacknowledged clean copy is not a victim, because a second
   // write-back entry of the line and a clean acknowledge to a new line must not happen
@@ -263,146 +291,54 @@ module adl_miss_fill
       .capacity_o (choose_capacity)
   );
 
-  assign choose_do   = choose_any && choose_found && !victim_hold_i && busy_fresh;
-  assign rsv_valid_o = choose_do;
-  assign rsv_id_o    = fb_mshr_q[choose_fb];
-  assign rsv_way_o   = choose_way;
+  assign choose_do = choose_any && choose_found && !victim_hold_i && busy_fresh;
 
-  // victim engine: evict, copy a dirty victim, write the four rows
-  logic            [      FillNum-1:0]              victim_mask;
-  logic            [      FillIdW-1:0]              victim_fb;
-  logic                                             victim_any;
-  logic                                             victim_ready;
-  logic            [     SetWidth-1:0]              victim_set;
-  logic            [     WayWidth-1:0]              victim_way;
-  logic            [      MshrIdW-1:0]              victim_mshr;
-  logic                                             victim_upgrade;
-  adl_line_state_t                                  victim_state;
-  logic                                             victim_busy;
-  logic            [      NumWays-1:0]              victim_others;
-  logic            [      NumWays-1:0]              victim_copy;
-  logic                                             evict_active;
-  logic                                             evict_rechoose;
-  logic                                             evict_valid;
-  logic                                             evict_dirty;
-  logic                                             evict_need_tag;
-  logic                                             evict_go;
-  logic                                             copy_active;
-  logic                                             write_active;
-  logic            [  RowSelWidth-1:0]              data_row;
-  logic                                             data_last;
-  logic            [  RowsPerLine-1:0][RowBits-1:0] victim_rows;
-  logic            [LineAddrWidth-1:0]              victim_line;
-
-  assign victim_mask    = fb_valid_q & ~fb_rows_done_q;
-  assign victim_any     = |victim_mask;
-  assign victim_fb      = oldest_fill(victim_mask, fb_older_q);
-  assign victim_ready   = victim_any && fb_chosen_q[victim_fb];
-  assign victim_set     = fb_set_q[victim_fb];
-  assign victim_way     = fb_way_q[victim_fb];
-  assign victim_mshr    = fb_mshr_q[victim_fb];
-  assign victim_upgrade = mshr_upgrade_i[victim_mshr];
-  assign victim_state   = fill_state_i[victim_fb][victim_way];
-  assign victim_set_o   = victim_any ? victim_set : choose_set;
-  assign victim_busy    = victim_busy_ways_i[victim_way];
-  assign victim_line    = {fill_tag_rd_tags_i[victim_way], victim_set};
-
-  always_comb begin
-    victim_others = '0;
-    for (int m = 0; m < MshrNum; m++) begin
-      if (mshr_valid_i[m] && mshr_rsv_valid_i[m] && (MshrIdW'(m) != victim_mshr) && (line_set(
-              mshr_line_i[m]
-          ) == victim_set)) begin
-        victim_others[mshr_rsv_way_i[m]] = 1'b1;
-      end
-    end
-  end
-
-  assign victim_copy = copy_ways(victim_set);
-
-  // The state is judged in the invalidate cycle, so a drain write that lands
-  // just before it turns the victim dirty and one in the same cycle is cancelled.
-  // victim_hold stops the choice and the capacity request, not the eviction of a way
-  // chosen before it. The hold is raised from the snoop conflicts of the same cycle,
-  // which depend on the drain write an eviction cancels, so waiting here would close
-  // a loop. Such a victim holds neither W nor, in adl-base, R, or it is given up here.
-  always_comb begin
-    evict_active = victim_ready && (phase_q == VictimEvict);
-    evict_valid = victim_state.mesi != MesiI;
-    evict_rechoose = evict_active && !victim_upgrade &&
-                     (victim_others[victim_way] || victim_copy[victim_way] || victim_state.w ||
-                      (victim_state.r && !Cfg.SigEnable));
-    evict_dirty = !victim_upgrade && (victim_state.mesi == MesiM);
-    evict_need_tag = evict_dirty || (!victim_upgrade && evict_valid && victim_state.r);
-    evict_go       = evict_active && !evict_rechoose && !victim_busy && busy_fresh &&
-                     (!evict_need_tag || fb_tag_read_q[victim_fb]) &&
-                     (!evict_dirty || wb_free_avail_i);
-    copy_active = victim_ready && (phase_q == VictimCopy);
-    write_active = victim_ready && (phase_q == VictimWrite) && !victim_busy && busy_fresh;
-  end
-
-  assign data_row  = evict_go ? '0 : row_q;
-  assign data_last = fill_data_gnt_i && (data_row == RowSelWidth'(RowsPerLine - 1));
-
-  // clean-copy reads take the data port in cycles the victim engine leaves free
-  logic victim_port;
-  logic copy_port;
-
-  assign victim_port = evict_go || copy_active || write_active;
-  assign copy_port = copy_rd_req_i && !victim_port;
-  assign copy_rd_gnt_o = copy_port && fill_data_gnt_i;
-
-  assign fill_data_req_o = victim_port || copy_port;
-  assign fill_data_we_o = evict_go ? !evict_dirty : write_active;
-  assign fill_data_way_o = victim_port ? victim_way : copy_rd_way_i;
-  assign fill_data_row_o = victim_port ? {victim_set, data_row} : {copy_rd_set_i, copy_rd_row_i};
-  assign victim_rows = fb_data_q[victim_fb];
-  assign fill_data_wdata_o = victim_rows[data_row];
-
-  assign sig_insert_valid_o = evict_go && Cfg.SigEnable && !victim_upgrade && evict_valid &&
-                              victim_state.r;
-  assign sig_insert_line_o = victim_line;
-
-  // a dirty read-set victim leaves with WR_CLEAN, so the directory keeps this block
-  assign wb_alloc_valid_o = evict_go && evict_dirty;
-  assign wb_alloc_line_o = victim_line;
-  assign wb_alloc_clean_o = Cfg.SigEnable && victim_state.r;
-  assign wb_row_valid_o = capture_q;
-  assign wb_row_idx_o = capture_idx_q;
-  assign wb_row_sel_o = capture_row_q;
-  assign wb_row_data_o = fill_data_rdata_i;
+  logic                rsv_valid_q;
+  logic [ MshrIdW-1:0] rsv_id_q;
+  logic [WayWidth-1:0] rsv_way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q       <= VictimEvict;
-      row_q         <= '0;
-      wb_idx_q      <= '0;
-      capture_q     <= 1'b0;
-      capture_idx_q <= '0;
-      capture_row_q <= '0;
-      capacity_q    <= 1'b0;
+      rsv_valid_q <= 1'b0;
+      rsv_id_q    <= '0;
+      rsv_way_q   <= '0;
     end else begin
-      capture_q <= fill_data_req_o && !fill_data_we_o && fill_data_gnt_i;
-      capture_idx_q <= !victim_port ? copy_rd_idx_i : evict_go ? wb_alloc_idx_i : wb_idx_q;
-      capture_row_q <= victim_port ? data_row : copy_rd_row_i;
-      capacity_q <= choose_any && !choose_found && choose_capacity && !victim_hold_i && !tx_abort_i &&
-                    busy_fresh;
-      if (evict_go) begin
-        phase_q <= evict_dirty ? VictimCopy : VictimWrite;
-        row_q   <= fill_data_gnt_i ? RowSelWidth'(1) : '0;
-        if (evict_dirty) begin
-          wb_idx_q <= wb_alloc_idx_i;
-        end
-      end else if ((copy_active || write_active) && fill_data_gnt_i) begin
-        row_q <= row_q + 1'b1;
-        if (data_last) begin
-          phase_q <= copy_active ? VictimWrite : VictimEvict;
-        end
-      end
+      rsv_valid_q <= choose_do;
+      rsv_id_q    <= fb_mshr_q[choose_fb];
+      rsv_way_q   <= choose_way;
     end
   end
 
-  assign victim_wants_o = evict_active && evict_dirty;
+  assign rsv_valid_o = rsv_valid_q;
+  assign rsv_id_o    = rsv_id_q;
+  assign rsv_way_o   = rsv_way_q;
+
+  // data port, registered one cycle ahead, with the snoop data read first on its way
+  logic                          port_req_q;
+  logic                          port_we_q;
+  logic [          WayWidth-1:0] port_way_q;
+  logic [DataMacroAddrWidth-1:0] port_row_q;
+  logic [           RowBits-1:0] port_wdata_q;
+  logic                          port_copy_q;
+  logic                          port_capture_q;
+  logic [             WbIdW-1:0] port_copy_idx_q;
+  logic [           NumWays-1:0] port_ways_q;
+  logic                          port_gnt;
+  logic                          port_req_d;
+  logic                          port_we_d;
+  logic [          WayWidth-1:0] port_way_d;
+  logic [DataMacroAddrWidth-1:0] port_row_d;
+  logic [           RowBits-1:0] port_wdata_d;
+  logic                          port_copy_d;
+
+  assign port_gnt = port_req_q && !(snp_data_req_i && (snp_data_way_i == port_way_q));
+
+  assign fill_data_req_o   = port_req_q;
+  assign fill_data_we_o    = port_we_q;
+  assign fill_data_way_o   = port_way_q;
+  assign fill_data_row_o   = port_row_q;
+  assign fill_data_wdata_o = port_wdata_q;
+  assign fill_resv_ways_o  = port_ways_q;
 
   // tag engine: read the set, then write the tag once the rows are in
   logic [ FillNum-1:0] tag_mask;
@@ -414,7 +350,7 @@ module adl_miss_fill
   logic [WayWidth-1:0] tag_way;
   logic                install;
   logic                error_drop;
-  logic                error_inval;
+  logic                error_decide;
 
   assign tag_mask = fb_valid_q & ~fb_installed_q;
   assign tag_any = |tag_mask;
@@ -424,37 +360,440 @@ module adl_miss_fill
   assign tag_set = fb_set_q[tag_fb];
   assign tag_way = fb_way_q[tag_fb];
 
-  assign fill_tag_rd_req_o = tag_any && !tag_error && !fb_tag_read_q[tag_fb];
-  assign fill_tag_rd_set_o = tag_set;
+  assign fill_tag_rd_req_o = rw_pend_q ? rw_read_q : tag_any && !tag_error && !fb_tag_read_q[tag_fb];
+  assign fill_tag_rd_set_o = rw_pend_q ? tw_set_q : tag_set;
 
-  // an upgrade keeps the r bit of the s copy it overwrites
-  assign fill_tag_wr_req_o   = tag_any && !tag_error && fb_tag_read_q[tag_fb] &&
-                               fb_rows_done_q[tag_fb];
-  assign fill_tag_wr_set_o = tag_set;
-  assign fill_tag_wr_way_o = tag_way;
-  assign fill_tag_wr_tag_o = line_tag(mshr_line_i[tag_mshr]);
-  assign fill_tag_wr_state_o = fb_state_q[tag_fb];
-  assign fill_tag_wr_r_o     = !tx_abort_i &&
+  // victim engine: hold the way, judge the line, evict, copy a dirty victim, write the rows
+  logic            [      FillNum-1:0]              victim_mask;
+  logic            [      FillIdW-1:0]              victim_fb;
+  logic                                             victim_any;
+  logic                                             victim_ready;
+  logic            [     SetWidth-1:0]              victim_set;
+  logic            [     WayWidth-1:0]              victim_way;
+  logic            [      MshrIdW-1:0]              victim_mshr;
+  logic                                             victim_upgrade;
+  adl_line_state_t                                  victim_state;
+  logic                                             victim_busy;
+  logic                                             evict_active;
+  logic            [      NumWays-1:0]              victim_others;
+  logic            [      NumWays-1:0]              victim_copy;
+  logic            [  RowsPerLine-1:0][RowBits-1:0] victim_rows;
+  logic            [LineAddrWidth-1:0]              victim_line;
+  logic                                             evict_valid;
+  logic                                             evict_rechoose;
+  logic                                             evict_dirty;
+  logic                                             evict_need_tag;
+  logic                                             tag_ok;
+  logic                                             evict_go;
+  logic                                             write_ok;
+  logic                                             eng_granted;
+  logic                                             eng_issue;
+  logic                                             eng_we;
+  logic            [  RowSelWidth-1:0]              eng_row;
+  logic                                             eng_hold;
+  logic                                             wants_q;
+  logic                                             eng_go;
+  logic                                             eng_give_up;
+  logic                                             eng_rows_end;
+  victim_phase_e                                    phase_d;
+  logic            [  RowSelWidth-1:0]              row_d;
+
+  assign victim_mask    = fb_valid_q & ~fb_rows_done_q;
+  assign victim_any     = |victim_mask;
+  assign victim_fb      = oldest_fill(victim_mask, fb_older_q);
+  assign victim_ready   = victim_any && fb_chosen_q[victim_fb];
+  assign victim_set     = fb_set_q[victim_fb];
+  assign victim_way     = fb_way_q[victim_fb];
+  assign victim_mshr    = fb_mshr_q[victim_fb];
+  assign victim_upgrade = mshr_upgrade_i[victim_mshr];
+  assign victim_state   = fill_state_i[victim_fb][victim_way];
+  assign victim_busy    = victim_busy_ways_i[victim_way];
+  assign victim_line    = {fill_tag_rd_tags_i[victim_way], victim_set};
+  assign victim_rows    = fb_data_q[victim_fb];
+  assign focus_set      = victim_any ? victim_set : choose_set;
+
+  always_comb begin
+    victim_others = '0;
+    for (int m = 0; m < MshrNum; m++) begin
+      if (mshr_valid_i[m] && mshr_rsv_valid_i[m] && (MshrIdW'(m) != victim_mshr) && (line_set(
+              mshr_line_i[m]
+          ) == victim_set)) begin
+        victim_others[mshr_rsv_way_i[m]] = 1'b1;
+      end
+    end
+    for (int f = 0; f < FillNum; f++) begin
+      if (fb_valid_q[f] && fb_chosen_q[f] && (FillIdW'(f) != victim_fb) &&
+          (fb_set_q[f] == victim_set)) begin
+        victim_others[fb_way_q[f]] = 1'b1;
+      end
+    end
+  end
+
+  assign victim_copy = copy_ways(victim_set);
+
+  // In the judging cycle the engine reads row 0 only to hold the way. That access keeps
+  // drains and load reads of the macro off the way, so until the registered invalidation
+  // the judged state changes only by a snoop, an abort or a commit. A load served from
+  // the row buffer may still set R in that cycle (see r_lost_q).
+  // victim_hold stops the choice and the capacity request, not the eviction of a way
+  // chosen before it. The hold is raised from the snoop conflicts of the same cycle,
+  // which depend on the drain write an eviction cancels, so waiting here would close
+  // a loop. Such a victim holds neither W nor, in adl-base, R, or it is given up here.
+  always_comb begin
+    evict_active = victim_ready && (phase_q inside {VictimEvict, VictimJudge});
+    evict_valid = victim_state.mesi != MesiI;
+    evict_rechoose = evict_active && !victim_upgrade &&
+                     (victim_others[victim_way] || victim_copy[victim_way] || victim_state.w ||
+                      (victim_state.r && !Cfg.SigEnable));
+    evict_dirty = !victim_upgrade && (victim_state.mesi == MesiM);
+    evict_need_tag = evict_dirty || (!victim_upgrade && evict_valid && victim_state.r);
+    write_ok = !victim_busy && busy_fresh;
+    // A snoop of the dirty line in S1 would send its SNP_RSP a cycle before the WR_BACK
+    // can leave, so the eviction waits for it. A snoop in the invalidation cycle
+    // answers a cycle after the WR_BACK can leave.
+    // the hold may start in the cycle the set's tags are read, the judgement needs them
+    tag_ok = fb_tag_read_q[victim_fb] ||
+             (fill_tag_rd_req_o && fill_tag_rd_gnt_i && !rw_pend_q && tag_fb == victim_fb);
+    evict_go       = evict_active && !evict_rechoose && !victim_busy && busy_fresh &&
+                     (!evict_need_tag || (phase_q == VictimJudge ? fb_tag_read_q[victim_fb] : tag_ok)) &&
+                     !(evict_dirty && snp_miss_valid_i && (snp_miss_line_i == victim_line)) &&
+                     (!evict_dirty || wb_free_avail_i);
+  end
+
+  assign eng_granted = port_gnt && !port_copy_q;
+
+  always_comb begin
+    phase_d      = phase_q;
+    row_d        = row_q;
+    eng_issue    = 1'b0;
+    eng_we       = 1'b0;
+    eng_row      = row_q;
+    eng_hold     = 1'b0;
+    eng_go       = 1'b0;
+    eng_give_up  = 1'b0;
+    eng_rows_end = 1'b0;
+    unique case (phase_q)
+      VictimEvict: begin
+        if (victim_ready) begin
+          if (victim_upgrade || (!evict_rechoose && (victim_state.mesi inside {MesiI, MesiS}))) begin
+            // An S line cannot turn dirty or take W, so it is invalidated without the
+            // judging cycle, and an invalid way needs no invalidation.
+            if (victim_upgrade ? write_ok : evict_go) begin
+              eng_go    = !victim_upgrade;
+              eng_issue = 1'b1;
+              eng_we    = 1'b1;
+              eng_row   = '0;
+              row_d     = '0;
+              phase_d   = VictimWrite;
+            end
+          end else if (evict_rechoose) begin
+            eng_give_up = 1'b1;
+          end else if (evict_go) begin
+            eng_hold  = 1'b1;
+            eng_issue = 1'b1;
+            eng_row   = '0;
+            phase_d   = VictimJudge;
+          end
+        end
+      end
+      VictimJudge: begin
+        phase_d = VictimEvict;
+        if (evict_rechoose) begin
+          eng_give_up = 1'b1;
+        end else if (evict_go) begin
+          eng_go    = 1'b1;
+          eng_issue = 1'b1;
+          eng_we    = !evict_dirty;
+          eng_row   = '0;
+          row_d     = '0;
+          phase_d   = evict_dirty ? VictimCopy : VictimWrite;
+        end else if (evict_need_tag && !fb_tag_read_q[victim_fb] && tag_ok) begin
+          // the line turned dirty while its tags are being read: hold one more cycle
+          eng_hold  = 1'b1;
+          eng_issue = 1'b1;
+          eng_row   = '0;
+          phase_d   = VictimJudge;
+        end
+      end
+      VictimCopy: begin
+        eng_issue = 1'b1;
+        if (eng_granted) begin
+          if (row_q == RowSelWidth'(RowsPerLine - 1)) begin
+            eng_issue = write_ok;
+            eng_we    = 1'b1;
+            eng_row   = '0;
+            row_d     = '0;
+            phase_d   = VictimWrite;
+          end else begin
+            eng_row = row_q + 1'b1;
+            row_d   = row_q + 1'b1;
+          end
+        end
+      end
+      VictimWrite: begin
+        eng_we = 1'b1;
+        if (eng_granted) begin
+          if (row_q == RowSelWidth'(RowsPerLine - 1)) begin
+            eng_rows_end = 1'b1;
+            row_d        = '0;
+            phase_d      = VictimEvict;
+          end else begin
+            eng_issue = write_ok;
+            eng_row   = row_q + 1'b1;
+            row_d     = row_q + 1'b1;
+          end
+        end else begin
+          eng_issue = write_ok;
+        end
+      end
+    endcase
+  end
+
+  // Clean-copy reads take the port in cycles the victim engine leaves free. The engine
+  // counts the rows it has read of the entry that adl_miss_wb offers, and the entry
+  // keeps that offer until its last row is captured.
+  logic [      WbIdW-1:0] copy_idx_q;
+  logic [RowSelWidth-1:0] copy_row_q;
+  logic                   copy_done_q;
+  logic                   copy_same;
+  logic                   copy_granted;
+  logic [RowSelWidth-1:0] copy_row;
+  logic                   copy_done;
+  logic                   copy_issue;
+  logic                   copy_live;
+
+  assign copy_same    = copy_rd_req_i && (copy_rd_idx_i == copy_idx_q);
+  assign copy_granted = port_gnt && port_copy_q && (port_copy_idx_q == copy_rd_idx_i);
+  assign copy_row     = !copy_same ? '0 : copy_row_q + RowSelWidth'(copy_granted);
+  assign copy_done    = copy_same &&
+                        (copy_done_q ||
+                         (copy_granted && (copy_row_q == RowSelWidth'(RowsPerLine - 1))));
+  assign copy_issue   = copy_rd_req_i && !eng_issue && !copy_done;
+  assign copy_live    = copy_rd_req_i && (copy_rd_idx_i == port_copy_idx_q);
+
+  always_comb begin
+    port_req_d   = eng_issue || copy_issue;
+    port_we_d    = eng_issue && eng_we;
+    port_way_d   = eng_issue ? victim_way : copy_rd_way_i;
+    port_row_d   = eng_issue ? {victim_set, eng_row} : {copy_rd_set_i, copy_row};
+    port_wdata_d = victim_rows[eng_row];
+    port_copy_d  = !eng_issue;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_req_q      <= 1'b0;
+      port_we_q       <= 1'b0;
+      port_way_q      <= '0;
+      port_row_q      <= '0;
+      port_copy_q     <= 1'b0;
+      port_capture_q  <= 1'b0;
+      port_copy_idx_q <= '0;
+      port_ways_q     <= '0;
+      copy_idx_q      <= '0;
+      copy_row_q      <= '0;
+      copy_done_q     <= 1'b0;
+    end else begin
+      port_req_q  <= port_req_d;
+      port_we_q   <= port_we_d;
+      port_way_q  <= port_way_d;
+      port_row_q  <= port_row_d;
+      port_copy_q <= port_copy_d;
+      // the read that holds the way before the judgement is not kept
+      port_capture_q <= port_req_d && !port_we_d && !(eng_issue && eng_hold);
+      port_ways_q <= port_req_d ? NumWays'(1) << port_way_d : '0;
+      if (copy_issue) begin
+        port_copy_idx_q <= copy_rd_idx_i;
+      end
+      copy_idx_q  <= copy_rd_idx_i;
+      copy_row_q  <= copy_row;
+      copy_done_q <= copy_done;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    port_wdata_q <= port_wdata_d;
+  end
+
+
+  // eviction, registered from the judging cycle
+  logic                     inval_valid_q;
+  logic [     SetWidth-1:0] inval_set_q;
+  logic [     WayWidth-1:0] inval_way_q;
+  logic                     error_inval;
+  logic                     evicting_q;
+  logic                     alloc_q;
+  logic [LineAddrWidth-1:0] alloc_line_q;
+  logic                     alloc_clean_q;
+  logic                     insert_q;
+
+  assign victim_inval_valid_o = inval_valid_q;
+  assign victim_inval_set_o   = inval_set_q;
+  assign victim_inval_way_o   = inval_way_q;
+
+  assign sig_insert_valid_o   = insert_q;
+  assign sig_insert_line_o    = alloc_line_q;
+
+  // a dirty read-set victim leaves with WR_CLEAN, so the directory keeps this block
+  assign wb_alloc_valid_o     = alloc_q;
+  assign wb_alloc_line_o      = alloc_line_q;
+  assign wb_alloc_clean_o     = alloc_clean_q;
+  assign wb_row_valid_o       = capture_q;
+  assign wb_row_idx_o         = capture_idx_q;
+  assign wb_row_sel_o         = capture_row_q;
+
+  // The last free write-back entry is kept from a clean copy while a victim is judged
+  // and while a dirty one is allocated. The flag leaves from a flop set in the cycle
+  // before, when whether the victim is dirty is not yet known.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wants_q <= 1'b0;
+    end else begin
+      wants_q <= eng_hold || (eng_go && evict_dirty);
+    end
+  end
+
+  assign victim_wants_o = wants_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q       <= VictimEvict;
+      row_q         <= '0;
+      wb_idx_q      <= '0;
+      capture_q     <= 1'b0;
+      capture_idx_q <= '0;
+      capture_row_q <= '0;
+      capacity_q    <= 1'b0;
+      inval_valid_q <= 1'b0;
+      inval_set_q   <= '0;
+      inval_way_q   <= '0;
+      error_inval   <= 1'b0;
+      evicting_q    <= 1'b0;
+      alloc_q       <= 1'b0;
+      alloc_line_q  <= '0;
+      alloc_clean_q <= 1'b0;
+      insert_q      <= 1'b0;
+    end else begin
+      phase_q <= phase_d;
+      row_q   <= row_d;
+      if (alloc_q) begin
+        wb_idx_q <= wb_alloc_idx_i;
+      end
+      // a copy read whose entry an abort dropped is not captured
+      capture_q <= port_gnt && port_capture_q && (!port_copy_q || copy_live);
+      capture_idx_q <= port_copy_q ? port_copy_idx_q : alloc_q ? wb_alloc_idx_i : wb_idx_q;
+      capture_row_q <= port_row_q[RowSelWidth-1:0];
+      capacity_q <= choose_any && !choose_found && choose_capacity && !victim_hold_i && !tx_abort_i &&
+                    busy_fresh;
+      inval_valid_q <= (eng_go && evict_valid) || error_decide;
+      inval_set_q <= eng_go ? victim_set : tag_set;
+      inval_way_q <= eng_go ? victim_way : tag_way;
+      error_inval <= error_decide;
+      evicting_q <= eng_go;
+      alloc_q <= eng_go && evict_dirty;
+      if (eng_go) begin
+        alloc_line_q  <= victim_line;
+        alloc_clean_q <= Cfg.SigEnable && victim_state.r;
+      end
+      // An insert after the abort edge or the commit's clear would belong to no
+      // transaction. In the first commit cycle it would land on the clear and be dropped.
+      insert_q <= eng_go && Cfg.SigEnable && evict_valid && victim_state.r && !tx_abort_i &&
+                  !victim_hold_i;
+    end
+  end
+
+  // The tag write leaves from flops and is offered again until it is granted, with its
+  // R bit taken afresh each cycle. An upgrade keeps the r bit of the s copy it overwrites.
+  // A mark that arrives in the write cycle, from a transactional load that joins then or
+  // touched the S copy just before, is not in that R bit. The set is then read again and
+  // its row written once more with R set, and COMP_ACK waits for that write.
+  logic            tw_req_q;
+  logic [WayWidth-1:0] tw_way_q;
+  logic [TagWidth-1:0] tw_tag_q;
+  adl_mesi_e       tw_state_q;
+  logic            tw_r_q;
+  logic            tw_r;
+  logic            done_install;
+  logic            rw_start;
+
+  assign done_install = tw_req_q && !rw_pend_q && fill_tag_wr_gnt_i;
+  assign rw_start     = done_install && !tw_r_q && !tx_abort_i && !victim_hold_i &&
+                        (mshr_txld_now_i[tag_mshr] || fill_state_i[tag_fb][tag_way].r);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tw_req_q   <= 1'b0;
+      tw_set_q   <= '0;
+      tw_way_q   <= '0;
+      tw_tag_q   <= '0;
+      tw_state_q <= MesiI;
+      tw_r_q     <= 1'b0;
+      rw_pend_q  <= 1'b0;
+      rw_read_q  <= 1'b0;
+      rw_fb_q    <= '0;
+    end else begin
+      rw_pend_q <= rw_start ||
+                   (rw_pend_q && !(!rw_read_q && fill_tag_wr_gnt_i) && !tx_abort_i && !victim_hold_i);
+      rw_read_q <= rw_start || (rw_read_q && !fill_tag_rd_gnt_i && !tx_abort_i && !victim_hold_i);
+      if (!rw_pend_q) begin
+        rw_fb_q    <= tag_fb;
+        tw_req_q   <= tw_req_q ? !fill_tag_wr_gnt_i :
+                                 tag_any && !tag_error && fb_tag_read_q[tag_fb] && rows_done_d[tag_fb];
+        tw_set_q   <= tag_set;
+        tw_way_q   <= tag_way;
+        tw_tag_q   <= line_tag(mshr_line_i[tag_mshr]);
+        tw_state_q <= fb_state_q[tag_fb];
+        tw_r_q     <= tw_r;
+      end
+    end
+  end
+
+  // a way left invalid by its victim has R clear
+  // R taken in a commit cycle would be written after the clear
+  assign tw_r                = !tx_abort_i && !victim_hold_i &&
                                (mshr_txld_now_i[tag_mshr] || fill_state_i[tag_fb][tag_way].r);
 
+  assign fill_tag_wr_req_o   = tw_req_q || (rw_pend_q && !rw_read_q);
+  assign fill_tag_wr_set_o   = tw_set_q;
+  assign fill_tag_wr_way_o   = tw_way_q;
+  assign fill_tag_wr_tag_o   = tw_tag_q;
+  assign fill_tag_wr_state_o = tw_state_q;
+  assign fill_tag_wr_r_o     = tw_r_q || rw_pend_q;
+
   // An errored upgrade drops its S copy, because the home node no longer lists this
-  // block for the line. It shares the invalidate port with the victim engine.
+  // block for the line. It shares the registered invalidate port with the victim engine.
   assign error_drop = tag_any && tag_error && mshr_upgrade_i[tag_mshr] &&
                       (fill_state_i[tag_fb][tag_way].mesi != MesiI);
-  assign error_inval = error_drop && !evict_go;
+  assign error_decide = error_drop && !eng_go && !error_inval;
 
-  assign install = (tag_any && tag_error && (!error_drop || error_inval)) ||
-                   (fill_tag_wr_req_o && fill_tag_wr_gnt_i);
+  // an errored fill completes in the cycle its S copy is dropped
+  assign install = (tag_any && tag_error && (!error_drop || error_inval)) || done_install;
 
-  assign victim_inval_valid_o = (evict_go && !victim_upgrade && evict_valid) || error_inval;
-  assign victim_inval_set_o = evict_go ? victim_set : tag_set;
-  assign victim_inval_way_o = evict_go ? victim_way : tag_way;
+  // R set on a victim in its judging cycle by a load served from the row buffer leaves
+  // with the line. The transaction then aborts with a capacity cause, one cycle later.
+  logic r_lost;
+  logic r_lost_q;
+
+  always_comb begin
+    r_lost = inval_valid_q && !error_inval && !Cfg.SigEnable &&
+              fill_state_i[victim_fb][victim_way].r;
+    r_lost |= inval_valid_q && !error_inval && Cfg.SigEnable && !insert_q &&
+              fill_state_i[victim_fb][victim_way].r;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_lost_q <= 1'b0;
+    end else begin
+      r_lost_q <= r_lost && !victim_hold_i && !tx_abort_i;
+    end
+  end
 
   assign install_valid_o = install;
   assign install_id_o = tag_mshr;
 
+
   // completion
-  logic               done_install;
   logic [FillNum-1:0] ack_hold;
   logic [FillNum-1:0] ack_mask;
   logic [FillIdW-1:0] ack_fb;
@@ -465,8 +804,6 @@ module adl_miss_fill
 
   // the stores waiting on an E grant drain while the mshr still reserves the way, and
   // COMP_ACK waits for them, because the home node may hand the line on at COMP_ACK
-  assign done_install = fill_tag_wr_req_o && fill_tag_wr_gnt_i;
-
   always_comb begin
     for (int f = 0; f < FillNum; f++) begin
       ack_hold[f] = !fb_error_q[f] && (fb_state_q[f] != MesiS) && sb_mshr_wait_i[fb_mshr_q[f]];
@@ -477,7 +814,8 @@ module adl_miss_fill
   logic               ack_lock_q;
   logic [FillIdW-1:0] ack_lock_fb_q;
 
-  assign ack_mask         = fb_valid_q & fb_installed_q & ~fb_acked_q & ~ack_hold;
+  assign ack_mask         = fb_valid_q & fb_installed_q & ~fb_acked_q & ~ack_hold &
+                            ~(FillNum'(rw_pend_q) << rw_fb_q);
   assign ack_fb           = ack_lock_q ? ack_lock_fb_q : oldest_fill(ack_mask, fb_older_q);
   assign comp_ack_valid_o = ack_lock_q || |ack_mask;
   assign comp_ack_id_o    = fb_mshr_q[ack_fb];
@@ -535,7 +873,7 @@ module adl_miss_fill
     end
   end
 
-  assign capacity_abort_o = capacity_q || error_abort_q;
+  assign capacity_abort_o = capacity_q || error_abort_q || r_lost_q;
 
   // drains must not upgrade into a way chosen as a victim and not yet evicted
   always_comb begin
@@ -561,7 +899,46 @@ module adl_miss_fill
     end
   end
 
-  // fill buffer control
+  // fill buffer control, with the fields that decide the next victim_set computed ahead
+  logic [FillNum-1:0] focus_victims;
+  logic [FillNum-1:0] focus_choices;
+
+  always_comb begin
+    valid_d     = fb_valid_q;
+    error_d     = fb_error_q;
+    chosen_d    = fb_chosen_q;
+    rows_done_d = fb_rows_done_q;
+    set_d       = fb_set_q;
+    older_d     = fb_older_q;
+    if (choose_do) begin
+      chosen_d[choose_fb] = 1'b1;
+    end
+    if (eng_give_up) begin
+      chosen_d[victim_fb] = 1'b0;
+    end
+    if (eng_rows_end) begin
+      rows_done_d[victim_fb] = 1'b1;
+    end
+    if (free_valid_o) begin
+      valid_d[free_fb] = 1'b0;
+    end
+    if (fill_valid_i) begin
+      valid_d[arrive_fb]     = 1'b1;
+      error_d[arrive_fb]     = fill_i.error;
+      chosen_d[arrive_fb]    = mshr_upgrade_i[arrive_mshr] && !fill_i.error;
+      rows_done_d[arrive_fb] = fill_i.error;
+      set_d[arrive_fb]       = line_set(mshr_line_i[arrive_mshr]);
+      for (int f = 0; f < FillNum; f++) begin
+        older_d[f][arrive_fb] = fb_valid_q[f] && (FillIdW'(f) != arrive_fb);
+        older_d[arrive_fb][f] = 1'b0;
+      end
+    end
+    focus_victims = valid_d & ~rows_done_d;
+    focus_choices = valid_d & ~error_d & ~chosen_d & ~rows_done_d;
+    focus_d = |focus_victims ? set_d[oldest_fill(focus_victims, older_d)] :
+                               set_d[oldest_fill(focus_choices, older_d)];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fb_valid_q     <= '0;
@@ -578,21 +955,25 @@ module adl_miss_fill
       fb_installed_q <= '0;
       fb_acked_q     <= '0;
     end else begin
+      fb_valid_q     <= valid_d;
+      fb_error_q     <= error_d;
+      fb_chosen_q    <= chosen_d;
+      fb_rows_done_q <= rows_done_d;
+      fb_set_q       <= set_d;
+      fb_older_q     <= older_d;
       if (choose_do) begin
-        fb_chosen_q[choose_fb] <= 1'b1;
-        fb_way_q[choose_fb]    <= choose_way;
+        fb_way_q[choose_fb] <= choose_way;
       end
-      if (evict_rechoose) begin
-        fb_chosen_q[victim_fb] <= 1'b0;
-      end
-      if (evict_go) begin
+      // the way counts as evicted once its invalidation is out, so drains and clean
+      // copies are turned away from it until then
+      if (evicting_q) begin
         fb_evicted_q[victim_fb] <= 1'b1;
       end
-      if (write_active && data_last) begin
-        fb_rows_done_q[victim_fb] <= 1'b1;
-      end
       if (fill_tag_rd_req_o && fill_tag_rd_gnt_i) begin
-        fb_tag_read_q[tag_fb] <= 1'b1;
+        // the read before a second tag write belongs to no buffer
+        if (!rw_pend_q) begin
+          fb_tag_read_q[tag_fb] <= 1'b1;
+        end
       end
       if (install) begin
         fb_installed_q[tag_fb] <= 1'b1;
@@ -600,26 +981,14 @@ module adl_miss_fill
       if (ack_now) begin
         fb_acked_q[ack_fb] <= 1'b1;
       end
-      if (free_valid_o) begin
-        fb_valid_q[free_fb] <= 1'b0;
-      end
       if (fill_valid_i) begin
-        fb_valid_q[arrive_fb]     <= 1'b1;
         fb_mshr_q[arrive_fb]      <= arrive_mshr;
         fb_state_q[arrive_fb]     <= fill_i.state;
-        fb_error_q[arrive_fb]     <= fill_i.error;
-        fb_set_q[arrive_fb]       <= line_set(mshr_line_i[arrive_mshr]);
-        fb_chosen_q[arrive_fb]    <= mshr_upgrade_i[arrive_mshr] && !fill_i.error;
         fb_way_q[arrive_fb]       <= mshr_rsv_way_i[arrive_mshr];
         fb_evicted_q[arrive_fb]   <= mshr_upgrade_i[arrive_mshr];
-        fb_rows_done_q[arrive_fb] <= fill_i.error;
         fb_tag_read_q[arrive_fb]  <= 1'b0;
         fb_installed_q[arrive_fb] <= 1'b0;
         fb_acked_q[arrive_fb]     <= 1'b0;
-        for (int f = 0; f < FillNum; f++) begin
-          fb_older_q[f][arrive_fb] <= fb_valid_q[f] && (FillIdW'(f) != arrive_fb);
-          fb_older_q[arrive_fb][f] <= 1'b0;
-        end
       end
     end
   end
@@ -670,7 +1039,7 @@ module adl_miss_fill
 
   a_error_inval_shared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !error_inval || (mshr_rsv_valid_i[tag_mshr] && (mshr_rsv_way_i[tag_mshr] == tag_way) &&
+    !error_decide || (mshr_rsv_valid_i[tag_mshr] && (mshr_rsv_way_i[tag_mshr] == tag_way) &&
                      (fill_state_i[tag_fb][tag_way].mesi == MesiS)));
 
   a_ack_stable :
@@ -699,23 +1068,76 @@ module adl_miss_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !free_valid_o || fb_acked_q[free_fb] || (ack_now && (ack_fb == free_fb)));
 
+  // a row write is decided on the busy ways of the cycle before it
+  logic [NumWays-1:0] busy_past_q;
+  logic               fresh_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_past_q  <= '0;
+      fresh_past_q <= 1'b1;
+    end else begin
+      busy_past_q  <= victim_busy_ways_i;
+      fresh_past_q <= busy_fresh;
+    end
+  end
+
   a_no_write_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(fill_data_req_o && fill_data_we_o) || !victim_busy_ways_i[fill_data_way_o]);
+    !(fill_data_req_o && fill_data_we_o) || (!busy_past_q[fill_data_way_o] && fresh_past_q));
 
   a_tag_write_after_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !fill_tag_wr_req_o || (fb_rows_done_q[tag_fb] && fb_evicted_q[tag_fb]));
+    !tw_req_q || (fb_rows_done_q[tag_fb] && fb_evicted_q[tag_fb]));
+
+  a_rewrite_installed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !rw_pend_q || (fb_valid_q[rw_fb_q] && fb_installed_q[rw_fb_q] && !fb_acked_q[rw_fb_q] &&
+                   !tw_req_q));
+
+  a_rewrite_read_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rw_read_q || rw_pend_q);
+
+  c_rewrite :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rw_pend_q && fill_tag_wr_gnt_i);
 
   a_upgrade_way_shared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(evict_go && victim_upgrade) || (victim_state.mesi == MesiS) ||
-    (victim_state.mesi == MesiI));
+    !(phase_q == VictimEvict && victim_ready && victim_upgrade && eng_issue) ||
+    (victim_state.mesi == MesiS) || (victim_state.mesi == MesiI));
 
   a_victim_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !evict_go ||
-    (mshr_rsv_valid_i[victim_mshr] && (mshr_rsv_way_i[victim_mshr] == victim_way)));
+    !eng_go ||
+    (mshr_rsv_valid_i[victim_mshr] && (mshr_rsv_way_i[victim_mshr] == victim_way)) ||
+    (rsv_valid_q && (rsv_id_q == victim_mshr) && (rsv_way_q == victim_way)));
+
+  a_victim_set_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_set_o == focus_set);
+
+  a_resv_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_resv_ways_o == (fill_data_req_o ? NumWays'(1) << fill_data_way_o : '0));
+
+  // the way of an exclusive victim is held from the judging cycle through the invalidation
+  logic [NumWays-1:0] resv_past_q;
+  logic               judged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_past_q <= '0;
+      judged_q    <= 1'b0;
+    end else begin
+      resv_past_q <= fill_resv_ways_o;
+      judged_q    <= eng_go && (phase_q == VictimJudge);
+    end
+  end
+
+  a_victim_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    victim_inval_valid_o && !error_inval && judged_q |->
+    fill_resv_ways_o[victim_inval_way_o] && resv_past_q[victim_inval_way_o] &&
+    fill_data_row_o[DataMacroAddrWidth-1:RowSelWidth] == victim_inval_set_o);
 
   a_engine_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -724,11 +1146,15 @@ module adl_miss_fill
   // victims, holds and capacity requests
   a_victim_unmarked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(evict_go && !victim_upgrade && evict_valid) ||
+    !(eng_go && evict_valid) ||
     (!victim_state.w && (Cfg.SigEnable || !victim_state.r)));
 
+  a_victim_no_snoop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(eng_go && evict_dirty) || !(snp_miss_valid_i && (snp_miss_line_i == victim_line)));
+
   a_victim_no_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !evict_go || !victim_copy[victim_way]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !eng_go || !victim_copy[victim_way]);
 
   a_hold_no_choice :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(victim_hold_i && choose_do));
@@ -750,16 +1176,12 @@ module adl_miss_fill
       !victim_hold_i && !tx_abort_i
   ));
 
-  a_no_r_at_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(fill_tag_wr_req_o && fill_tag_wr_r_o && tx_abort_i));
-
   a_wr_clean_read_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(wb_alloc_valid_o && wb_alloc_clean_o) || (Cfg.SigEnable && victim_state.r));
+    !(wb_alloc_valid_o && wb_alloc_clean_o) || Cfg.SigEnable);
 
   a_copy_read_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !copy_port || !fill_data_we_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(port_req_q && port_copy_q) || !port_we_q);
 
   c_capacity_request :
   cover property (@(posedge clk_i) disable iff (!rst_ni) capacity_q);
@@ -782,10 +1204,16 @@ module adl_miss_fill
     error_inval && fill_state_i[tag_fb][tag_way].r && victim_hold_i);
 
   c_rechoose_copy :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) evict_rechoose && victim_copy[victim_way]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) eng_give_up && victim_copy[victim_way]);
 
   c_read_set_victim :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) evict_go && evict_valid && victim_state.r);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) eng_go && evict_valid && victim_state.r);
+
+  c_judge_give_up :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) phase_q == VictimJudge && eng_give_up);
+
+  c_r_lost :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) r_lost_q);
 
   c_dirty_read_set_victim :
   cover property (@(posedge clk_i) disable iff (!rst_ni) wb_alloc_valid_o && wb_alloc_clean_o);
@@ -795,7 +1223,7 @@ module adl_miss_fill
     fill_tag_wr_req_o && fill_tag_wr_gnt_i && fill_tag_wr_r_o);
 
   c_copy_read_waits :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) copy_rd_req_i && victim_port);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) copy_rd_req_i && eng_issue);
 
   function automatic logic [FillNum-1:0] fb_mshr_match(input logic [MshrIdW-1:0] id);
     for (int f = 0; f < FillNum; f++) begin
@@ -825,7 +1253,7 @@ module adl_miss_fill
     fill_valid_i && fill_i.error && mshr_upgrade_i[arrive_mshr]);
 
   c_fill_error_drop_shared :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) error_inval);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) error_decide);
 
   // completion ack
   c_comp_ack_held :

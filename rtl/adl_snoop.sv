@@ -43,14 +43,15 @@ module adl_snoop
     output logic [          WayWidth-1:0] snp_data_way_o,
     output logic [DataMacroAddrWidth-1:0] snp_data_row_o,
     input  logic [           RowBits-1:0] snp_data_rdata_i,
+    output logic [           NumWays-1:0] snp_resv_ways_o,
 
     // pipe
     input  logic                     dr_d1_valid_i,
     input  logic [LineAddrWidth-1:0] dr_d1_line_i,
     input  logic                     dr_d1_tx_i,
-    input  logic                     dr_d2_valid_i,
-    input  logic [LineAddrWidth-1:0] dr_d2_line_i,
-    input  logic                     dr_d2_tx_i,
+    input  logic [3:0]                    dr_q_valid_i,
+    input  logic [3:0][LineAddrWidth-1:0] dr_q_line_i,
+    input  logic [3:0]                    dr_q_tx_i,
     input  logic                     ld_c1_tx_valid_i,
     input  logic [LineAddrWidth-1:0] ld_c1_line_i,
     input  logic                     ld_c2_tx_valid_i,
@@ -61,6 +62,7 @@ module adl_snoop
     output logic                     snp_s2_inval_o,
 
     // miss unit
+    output logic                                snp_miss_valid_o,
     output logic     [       LineAddrWidth-1:0] snp_miss_line_o,
     input  logic                                snp_wb_hit_i,
     input  logic     [               WbIdW-1:0] snp_wb_id_i,
@@ -197,6 +199,7 @@ module adl_snoop
   end
 
   assign snp_tag_line_o   = s1_line_q;
+  assign snp_miss_valid_o = s1_valid_q;
   assign snp_miss_line_o  = s1_line_q;
 
   // s1: compare, matches and outcome
@@ -207,7 +210,8 @@ module adl_snoop
   adl_mesi_e                      s1_mesi;
   logic                           s1_inval;
   logic                           s1_d1_match;
-  logic                           s1_d2_match;
+  logic                           s1_q_match;
+  logic                           s1_q_tx_match;
   logic                           s1_load_match;
   logic                           s1_sets_clear;
   logic                           s1_w_line;
@@ -238,17 +242,28 @@ module adl_snoop
     end
   end
 
-  // a drain whose row write is granted now leaves the line in M at this edge
+  // A queued drain of the line may write it in this cycle or later, so the
+  // line is taken as M and its data follows.
+  always_comb begin
+    s1_q_match = 1'b0;
+    s1_q_tx_match = 1'b0;
+    for (int unsigned s = 0; s < 4; s++) begin
+      if (dr_q_valid_i[s] && dr_q_line_i[s] == s1_line_q) begin
+        s1_q_match = 1'b1;
+        s1_q_tx_match = s1_q_tx_match | dr_q_tx_i[s];
+      end
+    end
+  end
+
   assign s1_d1_match = dr_d1_valid_i && dr_d1_line_i == s1_line_q;
-  assign s1_d2_match = dr_d2_valid_i && dr_d2_line_i == s1_line_q;
-  assign s1_mesi = s1_d2_match ? MesiM : s1_state.mesi;
+  assign s1_mesi = s1_q_match ? MesiM : s1_state.mesi;
   assign s1_inval = s1_op_q == SnpInval;
 
   // read and write sets, with transactional loads in c1 and c2 as R and
   // transactional drains in d1 and d2 as W
   assign s1_load_match = (ld_c1_tx_valid_i && ld_c1_line_i == s1_line_q) ||
                          (ld_c2_tx_valid_i && ld_c2_line_i == s1_line_q);
-  assign s1_w_line = s1_hit && (s1_state.w || (s1_d2_match && dr_d2_tx_i));
+  assign s1_w_line = s1_hit && (s1_state.w || s1_q_tx_match);
   assign s1_r_raw = (s1_hit && s1_state.r) || s1_load_match;
   assign s1_w_raw = s1_w_line || (s1_hit && s1_d1_match && dr_d1_tx_i);
   assign s1_sig_raw = Cfg.SigEnable && sig_hit_i;
@@ -395,36 +410,91 @@ module adl_snoop
   end
 
   // line reads from the data array, one entry at a time, four rows each
+  // The read of the next cycle is chosen here and registered, so the way and row leave
+  // from flops and the other units can reserve the way from them.
   entry_mask_t                   line_pick;
+  entry_mask_t                   line_next;
+  entry_mask_t                   line_oldest;
   entry_idx_t                    line_entry;
-  logic        [RowSelWidth-1:0] rd_row_q;
   logic                          line_last;
+  logic                          rd_req_d;
+  entry_idx_t                    rd_entry_d;
+  logic        [   WayWidth-1:0] rd_way_d;
+  logic        [   SetWidth-1:0] rd_set_d;
+  logic                          rd_req_q;
+  entry_idx_t                    rd_entry_q;
+  logic        [   WayWidth-1:0] rd_way_out_q;
+  logic        [   SetWidth-1:0] rd_set_out_q;
+  logic        [RowSelWidth-1:0] rd_row_q;
+  logic        [    NumWays-1:0] resv_q;
   logic                          ret_valid_q;
   entry_idx_t                    ret_entry_q;
   logic        [RowSelWidth-1:0] ret_row_q;
 
-  assign line_pick      = oldest(line_rd_q, older_q);
-  assign line_entry     = entry_index(line_pick);
+  // line_pick is the entry read in this cycle
   assign line_last      = rd_row_q == RowSelWidth'(RowsPerLine - 1);
-  assign snp_data_req_o = |line_rd_q;
-  assign snp_data_way_o = rd_way_q[line_entry];
-  assign snp_data_row_o = {rd_set_q[line_entry], rd_row_q};
+
+  always_comb begin
+    line_pick = '0;
+    line_pick[rd_entry_q] = snp_data_req_o;
+    line_next = line_rd_q & ~(line_last ? line_pick : '0);
+    if (s1_valid_q && s1_line_data) begin
+      line_next[s1_entry_q] = 1'b1;
+    end
+  end
+
+  assign line_oldest = oldest(line_next, older_q);
+  assign line_entry  = entry_index(line_oldest);
+
+  always_comb begin
+    rd_req_d   = rd_req_q;
+    rd_entry_d = rd_entry_q;
+    rd_way_d   = rd_way_out_q;
+    rd_set_d   = rd_set_out_q;
+    if (!rd_req_q || line_last) begin
+      rd_req_d   = |line_next;
+      rd_entry_d = line_entry;
+      if (s1_valid_q && s1_line_data && line_entry == s1_entry_q) begin
+        rd_way_d = s1_way;
+        rd_set_d = s1_set;
+      end else begin
+        rd_way_d = rd_way_q[line_entry];
+        rd_set_d = rd_set_q[line_entry];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_row_q    <= '0;
-      ret_valid_q <= 1'b0;
-      ret_entry_q <= '0;
-      ret_row_q   <= '0;
+      rd_req_q     <= 1'b0;
+      rd_entry_q   <= '0;
+      rd_way_out_q <= '0;
+      rd_set_out_q <= '0;
+      rd_row_q     <= '0;
+      resv_q       <= '0;
+      ret_valid_q  <= 1'b0;
+      ret_entry_q  <= '0;
+      ret_row_q    <= '0;
     end else begin
-      ret_valid_q <= snp_data_req_o;
+      rd_req_q     <= rd_req_d;
+      rd_entry_q   <= rd_entry_d;
+      rd_way_out_q <= rd_way_d;
+      rd_set_out_q <= rd_set_d;
+      resv_q       <= rd_req_d ? NumWays'(1) << rd_way_d : '0;
+      ret_valid_q  <= rd_req_q;
+      // the row counter is back at 0 after the last row of a line
       if (snp_data_req_o) begin
-        rd_row_q    <= rd_row_q + 1'b1;
-        ret_entry_q <= line_entry;
+        rd_row_q    <= line_last ? '0 : rd_row_q + 1'b1;
+        ret_entry_q <= rd_entry_q;
         ret_row_q   <= rd_row_q;
       end
     end
   end
+
+  assign snp_data_req_o  = rd_req_q;
+  assign snp_data_way_o  = rd_way_out_q;
+  assign snp_data_row_o  = {rd_set_out_q, rd_row_q};
+  assign snp_resv_ways_o = resv_q;
 
   // The busy ways leave from a flop and answer the set given one cycle earlier. They
   // hold the lines still to be read and the line that s1 decides to read in that cycle.
@@ -674,6 +744,15 @@ module adl_snoop
     else $error("snoop data from both the line and a write-back entry");
   end
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_resv_ways_o == (snp_data_req_o ? NumWays'(1) << snp_data_way_o : '0))
+  else $error("snoop reservation differs from the snoop data read");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_data_req_o |-> line_rd_q[rd_entry_q] && rd_set_q[rd_entry_q] == rd_set_out_q &&
+                       rd_way_q[rd_entry_q] == rd_way_out_q)
+  else $error("snoop data read of an entry with no line to read");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) snp_valid_i |-> !(&busy_q))
   else $error("snoop received without a free entry");
 
@@ -749,7 +828,7 @@ module adl_snoop
 
   // the pipe writes transactionally only into E lines and lines of the write set
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s1_valid_q && s1_hit && s1_d2_match && dr_d2_tx_i |->
+    s1_valid_q && s1_hit && s1_q_tx_match |->
     !(s1_state.mesi == MesiM && !s1_state.w))
   else $error("transactional drain into an M line outside the write set");
 
@@ -799,8 +878,8 @@ module adl_snoop
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     s1_valid_q && dr_d1_valid_i && dr_d1_line_i == s1_line_q);
 
-  c_snoop_s1_drain_d2 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q && s1_d2_match);
+  c_snoop_s1_drain_queued :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q && s1_q_match);
 
   // transactional outcomes
   c_snoop_inval_r :
@@ -827,9 +906,13 @@ module adl_snoop
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     s1_valid_q && s1_hit && s1_d1_match && dr_d1_tx_i && s1_conflict);
 
-  c_snoop_drain_d2_tx :
+  c_snoop_drain_queued_tx :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s1_valid_q && s1_hit && s1_d2_match && dr_d2_tx_i && s1_conflict);
+    s1_valid_q && s1_hit && s1_q_tx_match && s1_conflict);
+
+  c_snoop_drain_queued_plain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_hit && s1_q_match && !s1_q_tx_match && s1_state.mesi == MesiE);
 
   c_snoop_commit_masked :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

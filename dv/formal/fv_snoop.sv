@@ -66,10 +66,12 @@ module fv_snoop
   logic                                    snp_data_req;
   logic         [            WayWidth-1:0] snp_data_way;
   logic         [  DataMacroAddrWidth-1:0] snp_data_row;
+  logic         [             NumWays-1:0] snp_resv_ways;
   logic                                    snp_s2_valid;
   logic         [            SetWidth-1:0] snp_s2_set;
   logic         [            WayWidth-1:0] snp_s2_way;
   logic                                    snp_s2_inval;
+  logic                                    snp_miss_valid;
   logic         [       LineAddrWidth-1:0] snp_miss_line;
   logic         [               WbIdW-1:0] snp_wb_rd_id;
   logic         [Cfg.WriteBackEntries-1:0] snp_wb_hold;
@@ -116,12 +118,13 @@ module fv_snoop
       .snp_data_way_o    (snp_data_way),
       .snp_data_row_o    (snp_data_row),
       .snp_data_rdata_i  (snp_data_rdata_i),
+      .snp_resv_ways_o   (snp_resv_ways),
       .dr_d1_valid_i     (dr_d1_valid_i),
       .dr_d1_line_i      (dr_d1_line_i),
       .dr_d1_tx_i        (dr_d1_tx_i),
-      .dr_d2_valid_i     (dr_d2_valid_i),
-      .dr_d2_line_i      (dr_d2_line_i),
-      .dr_d2_tx_i        (dr_d2_tx_i),
+      .dr_q_valid_i      ({3'b000, dr_d2_valid_i}),
+      .dr_q_line_i       ({{3 * LineAddrWidth{1'b0}}, dr_d2_line_i}),
+      .dr_q_tx_i         ({3'b000, dr_d2_tx_i}),
       .ld_c1_tx_valid_i  (ld_c1_tx_valid_i),
       .ld_c1_line_i      (ld_c1_line_i),
       .ld_c2_tx_valid_i  (ld_c2_tx_valid_i),
@@ -130,6 +133,7 @@ module fv_snoop
       .snp_s2_set_o      (snp_s2_set),
       .snp_s2_way_o      (snp_s2_way),
       .snp_s2_inval_o    (snp_s2_inval),
+      .snp_miss_valid_o  (snp_miss_valid),
       .snp_miss_line_o   (snp_miss_line),
       .snp_wb_hit_i      (snp_wb_hit_i),
       .snp_wb_id_i       (snp_wb_id_i),
@@ -434,6 +438,12 @@ module fv_snoop
   fv_assert p_write_set_rsp (
       .rst_ni(rst_ni),
       .cond_i(!(watch_rsp && watch_w_line_q) || (rsp.state == MesiI && !rsp.data))
+  );
+
+  // the reserved ways are those of the data read of the same cycle
+  fv_assert p_resv_read (
+      .rst_ni(rst_ni),
+      .cond_i(snp_resv_ways == (snp_data_req ? NumWays'(1) << snp_data_way : '0))
   );
 
   // reachability of the cases above

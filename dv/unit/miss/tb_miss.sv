@@ -129,6 +129,10 @@ module tb_miss_bench
   logic            [           MshrIdW-1:0]               comp_ack_id;
   logic                                                   comp_ack_ready;
   logic            [          SetWidth-1:0]               victim_set;
+  logic            [           NumWays-1:0]               fill_resv_ways;
+  logic                                                   snp_miss_valid;
+  logic                                                   snp_rd_drv;
+  logic            [          WayWidth-1:0]               snp_way_drv;
   logic            [           NumWays-1:0]               busy_drv;
   logic                                                   busy_any_drv;
   logic                                                   dr_d1_valid;
@@ -153,11 +157,11 @@ module tb_miss_bench
   // grant and ready randomisation, decided one edge ahead
   logic                                                   tag_rd_free;
   logic                                                   tag_wr_free;
-  logic                                                   data_free;
 
   assign fill_tag_rd_gnt = fill_tag_rd_req && tag_rd_free;
   assign fill_tag_wr_gnt = fill_tag_wr_req && tag_wr_free;
-  assign fill_data_gnt   = fill_data_req && data_free;
+  // the data grant that adl_data gives the fill engine: the snoop read goes first on its way
+  assign fill_data_gnt   = fill_data_req && !(snp_rd_drv && (snp_way_drv == fill_data_way));
 
   // set-indexed reads of adl_tag
   always_comb begin
@@ -234,8 +238,11 @@ module tb_miss_bench
       .fill_data_way_o     (fill_data_way),
       .fill_data_row_o     (fill_data_row),
       .fill_data_wdata_o   (fill_data_wdata),
-      .fill_data_gnt_i     (fill_data_gnt),
       .fill_data_rdata_i   (rdata_drv),
+      .fill_resv_ways_o    (fill_resv_ways),
+      .snp_data_req_i      (snp_rd_drv),
+      .snp_data_way_i      (snp_way_drv),
+      .snp_miss_valid_i    (snp_miss_valid),
       .snp_miss_line_i     (snp_miss_line),
       .snp_wb_hit_o        (snp_wb_hit),
       .snp_wb_id_o         (snp_wb_id),
@@ -280,6 +287,8 @@ module tb_miss_bench
   int hn_dat_wb_depth;
   int hn_dat_snp_depth;
   int tag_gnt_pct;
+  bit tag_wr_block;
+  bit rb_force;
   int data_gnt_pct;
   int comp_ack_pct;
   int fill_rsp_pct;
@@ -450,6 +459,9 @@ module tb_miss_bench
   bit        wb_expect        [ line_t];
   int        fill_count       [ line_t];
   bit        tx_mark          [ line_t];
+  bit        error_lines      [ line_t];
+  int        mark_cycle       [ line_t];
+  int        r_cycle          [NumSets][NumWays];
   int        wb_id_of         [ line_t];
 
   // pipe model
@@ -538,9 +550,18 @@ module tb_miss_bench
   bit                         marked_q1;
   bit                         marked_q2;
   bit                         hold_q1;
+  bit                         hold_last;
+  bit                         hold_prev;
   bit                         active_q1;
   logic       [SetWidth-1:0]  victim_set_q1;
+  logic       [ NumWays-1:0]  busy_q1;
+  logic       [ NumWays-1:0]  resv_q1;
   bit                         stale_q1;
+  bit                         rw_expect;
+  int                         rw_set;
+  int                         rw_way;
+  logic       [TagWidth-1:0]  rw_tag;
+  int                         rw_deadline;
   bit                         abort_q1;
   bit                         snp_expect_valid;
   adl_fab_dat_t               snp_expect;
@@ -555,6 +576,9 @@ module tb_miss_bench
   int                         stat_sig_inserts;
   int                         stat_busy_cycles;
   int                         stat_r_victims;
+  int                         stat_held_loads;
+  int                         stat_late_r_victims;
+  int                         stat_lost_r;
 
   function automatic bit chance(input int pct);
     return $urandom_range(99, 0) < pct;
@@ -625,9 +649,19 @@ module tb_miss_bench
     marked_q1              = 1'b0;
     marked_q2              = 1'b0;
     hold_q1                = 1'b0;
+    hold_last              = 1'b0;
+    hold_prev              = 1'b0;
     active_q1              = 1'b0;
     victim_set_q1          = '0;
+    busy_q1                = '0;
+    resv_q1                = '0;
     stale_q1               = 1'b0;
+    rw_expect              = 1'b0;
+    mark_cycle.delete();
+    error_lines.delete();
+    for (int s = 0; s < NumSets; s++) begin
+      for (int w = 0; w < NumWays; w++) r_cycle[s][w] = -100;
+    end
     abort_q1               = 1'b0;
     snp_expect_valid       = 1'b0;
     tx_cmd                 = 0;
@@ -672,7 +706,12 @@ module tb_miss_bench
     if (wb_reading && snp_wb_rd_ready) begin
       if (snp_wb_rd_data != wb_read_data) fail("write-back entry read for a snoop");
     end
-    if (victim_hold && dut.u_fill.rsv_valid_o) fail("victim chosen while victim choice is held");
+    if (victim_hold && dut.u_fill.choose_do) fail("victim chosen while victim choice is held");
+    if (rw_expect && (cycle > rw_deadline)) fail("no second tag write for a mark missed by the install");
+    if (rw_expect && comp_ack_valid && comp_ack_ready && hn_id_busy[comp_ack_id] &&
+        (hn_id_line[comp_ack_id] == {rw_tag, SetWidth'(rw_set)})) begin
+      fail("COMP_ACK before the second tag write of its line");
+    end
 
     // capacity requests: a fill error under a live transactional store, or a fill whose
     // choosable ways all hold read- or write-set lines (in the cycle before)
@@ -721,13 +760,27 @@ module tb_miss_bench
              "tx_busy low while a transactional store waits on mshr %0d", store_buffer[i].id));
       end
     end
-    if (fill_data_req && fill_data_we && busy_drv[fill_data_way]) fail("write to a busy way");
-
     // The driven busy ways answer the set of the previous cycle. While the flag is
-    // high, a new set must wait a cycle before a choice or a row write.
+    // high, a new set must wait a cycle before a choice or a row write. A row write
+    // leaves from a flop, so it is judged on the busy ways of the cycle before.
     stale = busy_any_drv && (victim_set != victim_set_q1);
-    if (stale && dut.u_fill.rsv_valid_o) fail("victim chosen on busy ways of another set");
-    if (stale && fill_data_req && fill_data_we) fail("row written on busy ways of another set");
+    if (stale && dut.u_fill.choose_do) fail("victim chosen on busy ways of another set");
+    if (fill_data_req && fill_data_we && busy_q1[fill_data_way]) fail("write to a busy way");
+    if (stale_q1 && fill_data_req && fill_data_we) fail("row written on busy ways of another set");
+
+    // the reservation names the way of the access, and a victim's way is held from the
+    // cycle before its invalidation, so nothing writes a row that its copy has read
+    if (fill_resv_ways != (fill_data_req ? NumWays'(1) << fill_data_way : '0)) begin
+      fail("fill_resv_ways differs from the fill access");
+    end
+    if (victim_inval_valid && !dut.u_fill.error_inval && !fill_resv_ways[victim_inval_way]) begin
+      fail("victim way not held in the cycle of its invalidation");
+    end
+    if (victim_inval_valid && !dut.u_fill.error_inval &&
+        (tm_state[victim_inval_set][victim_inval_way].mesi inside {MesiE, MesiM}) &&
+        !resv_q1[victim_inval_way]) begin
+      fail("exclusive victim way not held from the cycle before its invalidation");
+    end
 
     // outside victim_set the data port only reads the line of a clean copy
     if (fill_data_req && (fill_data_row[DataMacroAddrWidth-1:RowSelWidth] != victim_set)) begin
@@ -740,6 +793,8 @@ module tb_miss_bench
     hold_q1       = victim_hold;
     active_q1     = tx_active;
     victim_set_q1 = victim_set;
+    busy_q1       = busy_drv;
+    resv_q1       = fill_resv_ways;
     stale_q1      = stale;
     abort_q1      = tx_abort;
   endfunction
@@ -1042,6 +1097,7 @@ module tb_miss_bench
     int way;
     int id;
     bit error_drop;
+    bit late_r;
     bit expect_r;
     line_t victim_line;
     adl_line_state_t victim_state;
@@ -1050,6 +1106,9 @@ module tb_miss_bench
     end
     block_load  = 1'b0;
     block_drain = 1'b0;
+    // the registered decisions of the last cycle saw the hold of that cycle
+    hold_prev   = hold_last;
+    hold_last   = victim_hold;
 
     // Victims never hold W, nor R in the base build, nor an unacknowledged clean copy.
     // The same port drops the S copy of an errored upgrade, which may hold R. Losing R
@@ -1061,19 +1120,27 @@ module tb_miss_bench
       victim_state = tm_state[set][way];
       error_drop   = 1'b0;
       for (int m = 0; m < MshrNum; m++) begin
+        error_drop |= error_lines.exists(victim_line);
         error_drop |= hn_id_busy[m] && hn_id_filled[m] && hn_id_error[m] &&
                       (hn_id_line[m] == victim_line);
       end
       if (victim_state.mesi == MesiI) fail("invalidate of an invalid way");
+      if (error_drop) error_lines.delete(victim_line);
+      // R taken in the judging cycle is too late to give the victim up and aborts
+      late_r = !error_drop && victim_state.r && (r_cycle[set][way] >= cycle - 1);
+      if (late_r && tx_active && !victim_hold && !abort_now) begin
+        expect_error_abort = 1'b1;
+        stat_late_r_victims++;
+      end
       if (!error_drop) begin
         if (victim_state.w) fail("a write-set line was chosen as a victim");
-        if (victim_state.r && !SigEnable) fail("a read-set line was evicted in the base build");
+        if (victim_state.r && !SigEnable && !late_r) fail("a read-set line was evicted in the base build");
         if (copy_at(set, way)) fail("a line with an unacknowledged clean copy was evicted");
         if (victim_state.r) stat_r_victims++;
       end else if (victim_state.r && tx_active && !victim_hold && !abort_now) begin
         expect_error_abort = 1'b1;
       end
-      if (sig_insert_valid != (SigEnable && !error_drop && victim_state.r)) begin
+      if (sig_insert_valid != (SigEnable && !error_drop && victim_state.r && !late_r && !hold_prev)) begin
         fail("signature insert does not match the eviction of a read-set line");
       end
       if (sig_insert_valid) begin
@@ -1116,7 +1183,18 @@ module tb_miss_bench
 
     // R is set by a transactional load that joined and kept its mark, or kept from the
     // S copy an upgrade overwrites, and never in an abort cycle
-    if (fill_tag_wr_req && fill_tag_wr_gnt) begin
+    // the second write of an install that missed a mark sets R on the same line
+    if (rw_expect && fill_tag_wr_req && fill_tag_wr_gnt) begin
+      if ((int'(fill_tag_wr_set) != rw_set) || (int'(fill_tag_wr_way) != rw_way) ||
+          (fill_tag_wr_tag != rw_tag) || !fill_tag_wr_r) begin
+        fail("tag write other than the R rewrite of the last install");
+      end
+      if (tm_held_set != rw_set) fail("second tag write without a read of its set");
+      tm_held_set = -1;
+      if (!abort_now) tm_state[rw_set][rw_way].r = 1'b1;
+      rw_expect = 1'b0;
+      stat_lost_r++;
+    end else if (fill_tag_wr_req && fill_tag_wr_gnt) begin
       set = int'(fill_tag_wr_set);
       way = int'(fill_tag_wr_way);
       if (tm_held_set != set) fail("tag write without a read of its set");
@@ -1129,10 +1207,30 @@ module tb_miss_bench
           fail("line installed twice in a set");
         end
       end
-      expect_r = !abort_now && (tx_mark.exists({fill_tag_wr_tag, fill_tag_wr_set}) ||
-                                ((tm_state[set][way].mesi != MesiI) && tm_state[set][way].r));
-      if (fill_tag_wr_r != expect_r) begin
-        fail($sformatf("r bit of the install is %0b, expected %0b", fill_tag_wr_r, expect_r));
+      // The R bit was taken in the cycle before the write, so a mark or a touch of the S
+      // copy from the last cycle is missing and comes with a second write of the row.
+      begin
+        line_t key;
+        bit    early;
+        bit    late;
+        key   = {fill_tag_wr_tag, fill_tag_wr_set};
+        early = (tx_mark.exists(key) && (mark_cycle[key] < cycle - 1)) ||
+                ((tm_state[set][way].mesi != MesiI) && tm_state[set][way].r &&
+                 (r_cycle[set][way] < cycle - 1));
+        late  = (tx_mark.exists(key) && (mark_cycle[key] >= cycle - 1)) ||
+                ((tm_state[set][way].mesi != MesiI) && tm_state[set][way].r &&
+                 (r_cycle[set][way] >= cycle - 1));
+        expect_r = early && !hold_prev;
+        if (!abort_now && (fill_tag_wr_r != expect_r)) begin
+          fail($sformatf("r bit of the install is %0b, expected %0b", fill_tag_wr_r, expect_r));
+        end
+        if (!abort_now && !victim_hold && !fill_tag_wr_r && (early || late)) begin
+          rw_expect   = 1'b1;
+          rw_set      = set;
+          rw_way      = way;
+          rw_tag      = fill_tag_wr_tag;
+          rw_deadline = cycle + 40;
+        end
       end
       tx_mark.delete({fill_tag_wr_tag, fill_tag_wr_set});
       id = -1;
@@ -1180,6 +1278,8 @@ module tb_miss_bench
       end
       tx_snapshot.delete();
     end
+    // an abort or a commit cycle drops a second write still waiting for its grant
+    if (abort_now || victim_hold) rw_expect = 1'b0;
   endfunction
 
   // home node send side
@@ -1215,6 +1315,10 @@ module tb_miss_bench
       fill.data  <= value;
       last_fill_data[hn_reads[pick].line]  = value;
       last_fill_error[hn_reads[pick].line] = hn_id_error[id];
+      // the S copy of an errored upgrade is dropped a cycle after its install, which may
+      // follow the free of its mshr
+      if (hn_id_error[id]) error_lines[hn_reads[pick].line] = 1'b1;
+      else error_lines.delete(hn_reads[pick].line);
       if (!fill_count.exists(hn_reads[pick].line)) fill_count[hn_reads[pick].line] = 0;
       fill_count[hn_reads[pick].line]++;
       fabric_out--;
@@ -1280,12 +1384,19 @@ module tb_miss_bench
     if ((load_queue.size() > 0) && can_load) begin
       info = load_queue[0];
       way  = tm_find(info.line);
-      if (way >= 0) begin
+      // the fill engine's access holds the macro of its way, so a hit there waits
+      // rb_force stands for a load served from the row buffer, which needs no macro
+      if ((way >= 0) && fill_resv_ways[way] && !rb_force) begin
+        stat_held_loads++;
+      end else if (way >= 0) begin
         void'(load_queue.pop_front());
         value = dm_line(int'(line_set(info.line)), way);
         if (value != golden_get(info.line)) fail($sformatf("hit data of line %h", info.line));
         tm_lru[line_set(info.line)] = plru_touch(tm_lru[line_set(info.line)], way);
-        if (info.tx) tm_state[line_set(info.line)][way].r = 1'b1;
+        if (info.tx && !tm_state[line_set(info.line)][way].r) begin
+          tm_state[line_set(info.line)][way].r = 1'b1;
+          r_cycle[line_set(info.line)][way]    = cycle;
+        end
         stat_hits++;
       end else begin
         id = -1;
@@ -1299,7 +1410,10 @@ module tb_miss_bench
           ld_fill_gen[id] = fill_count.exists(info.line) ? fill_count[info.line] : 0;
           loads_out++;
           if (info.mask != '0) overlays_out++;
-          if (info.tx) tx_mark[info.line] = 1'b1;
+          if (info.tx) begin
+            if (!tx_mark.exists(info.line)) mark_cycle[info.line] = cycle;
+            tx_mark[info.line] = 1'b1;
+          end
           load_issued_last = 1'b1;
           ld_miss_valid        <= 1'b1;
           ld_miss.id           <= LoadIdWidth'(id);
@@ -1328,7 +1442,7 @@ module tb_miss_bench
       entry = store_buffer[slot];
       set   = int'(line_set(entry.line));
       way   = tm_find(entry.line);
-      if (!((way >= 0) && tm_touched[set][way])) begin
+      if (!((way >= 0) && (tm_touched[set][way] || fill_resv_ways[way]))) begin
         dr_d1_valid <= 1'b1;
         dr_d1_line  <= entry.line;
         dr_d1_tx    <= entry.tx;
@@ -1387,6 +1501,7 @@ module tb_miss_bench
       snp_dat       <= snp_beat;
     end
 
+    snp_miss_valid <= chance(50);
     foreach (wb_expect[l]) lines.push_back(l);
     if ((lines.size() > 0) && chance(60)) begin
       snp_miss_line <= lines[$urandom_range(lines.size()-1, 0)];
@@ -1419,8 +1534,14 @@ module tb_miss_bench
 
   function automatic void randomize_grants();
     tag_rd_free <= chance(tag_gnt_pct);
-    tag_wr_free <= chance(tag_gnt_pct);
-    data_free <= chance(data_gnt_pct);
+    tag_wr_free <= !tag_wr_block && chance(tag_gnt_pct);
+    // the snoop reads the way of the next fill access as often as it refused the grant
+    begin
+      bit collide;
+      collide = dut.u_fill.port_req_d && !chance(data_gnt_pct);
+      snp_rd_drv  <= collide || chance(10);
+      snp_way_drv <= collide ? dut.u_fill.port_way_d : WayWidth'($urandom_range(NumWays - 1, 0));
+    end
     comp_ack_ready <= chance(comp_ack_pct);
     fill_rsp_ready <= chance(fill_rsp_pct);
     begin
@@ -1480,7 +1601,8 @@ module tb_miss_bench
       snp_wb_hold    <= '0;
       tag_rd_free    <= 1'b0;
       tag_wr_free    <= 1'b0;
-      data_free      <= 1'b0;
+      snp_rd_drv     <= 1'b0;
+      snp_way_drv    <= '0;
       comp_ack_ready <= 1'b0;
       fill_rsp_ready <= 1'b0;
       busy_drv       <= '0;
@@ -1582,6 +1704,8 @@ module tb_miss_bench
     hn_ack_delay      = 6;
     hn_credit_delay   = 3;
     tag_gnt_pct       = 80;
+    tag_wr_block      = 1'b0;
+    rb_force          = 1'b0;
     data_gnt_pct      = 80;
     comp_ack_pct      = 80;
     fill_rsp_pct      = 80;
@@ -2329,6 +2453,75 @@ module tb_miss_bench
   // An errored upgrade that drops a read-set copy aborts with a capacity request. There is
   // no request once an abort has cleared R, when an abort takes the cycle of the drop, or
   // while victim_hold marks the commit cycles.
+  // A transactional load that joins in the cycle of the tag write is not in its R bit,
+  // which was taken the cycle before, so the row is written a second time with R.
+  task automatic test_late_mark();
+    line_t line;
+    int lost;
+    int aborts;
+    int start;
+    $display("[%s %0d] test_late_mark", Name, cycle);
+    busy_pct     = 0;
+    hold_pct     = 0;
+    tag_gnt_pct  = 100;
+    tag_wr_block = 1'b1;
+    line = make_line(4100, 30);
+    tx_begin();
+    push_load(line, 0, 8'h00, 1'b0);
+    start = cycle;
+    while (!dut.u_fill.tw_req_q) begin
+      @(posedge clk);
+      if (cycle - start > 2000) fail("test setup: no tag write offered");
+    end
+    lost   = stat_lost_r;
+    aborts = stat_aborts;
+    push_load(line, 1, 8'h00, 1'b1);
+    tag_wr_block = 1'b0;
+    wait_idle(2000, "late mark");
+    if (stat_lost_r != lost + 1) fail("test setup: the load did not join in the tag write cycle");
+    if (stat_aborts != aborts || !tx_active) fail("late mark aborted the transaction");
+    if (tm_find(line) < 0 || !tm_state[30][tm_find(line)].r) fail("late mark not in the line");
+    tx_abort_now();
+    wait_idle(200, "abort after the late mark");
+    default_knobs();
+  endtask
+
+  // A load served from the row buffer may set R on a victim in its judging cycle. The
+  // eviction still goes ahead and the transaction aborts with a capacity cause.
+  task automatic test_victim_touch();
+    int set = 34;
+    int victim;
+    int late;
+    int aborts;
+    int start;
+    $display("[%s %0d] test_victim_touch", Name, cycle);
+    busy_pct = 0;
+    hold_pct = 0;
+    for (int w = 0; w < NumWays; w++) preload(make_line(8200 + w, set), w, MesiE, pattern(make_line(8200 + w, set)));
+    tm_lru[set] = '0;
+    victim = plru_victim(tm_lru[set]);
+    tx_begin();
+    late   = stat_late_r_victims;
+    aborts = stat_capacity_aborts;
+    push_load(make_line(8300, set), 0, 8'h00, 1'b0);
+    start = cycle;
+    @(posedge clk);
+    #1;
+    while (2'(dut.u_fill.phase_q) != 2'd1) begin
+      @(posedge clk);
+      #1;
+      if (cycle - start > 500) fail("test setup: no judging cycle");
+    end
+    rb_force = 1'b1;
+    push_load(make_line(8200 + victim, set), 0, 8'h00, 1'b1);
+    @(posedge clk);
+    #1 rb_force = 1'b0;
+    wait_idle(2000, "victim touched in its judging cycle");
+    if (stat_late_r_victims != late + 1) fail("test setup: the victim was not touched in its judging cycle");
+    if (stat_capacity_aborts != aborts + 1) fail("R taken in the judging cycle raised no capacity abort");
+    default_knobs();
+  endtask
+
   task automatic test_read_set_error();
     line_t line;
     int errors;
@@ -2729,6 +2922,9 @@ module tb_miss_bench
     stat_sig_inserts     = 0;
     stat_busy_cycles     = 0;
     stat_r_victims       = 0;
+    stat_held_loads      = 0;
+    stat_late_r_victims  = 0;
+    stat_lost_r          = 0;
     for (int w = 0; w < NumWays; w++) begin
       for (int r = 0; r < DataMacroWords; r++) dm[w][r] = '0;
     end
@@ -2758,6 +2954,8 @@ module tb_miss_bench
     test_victim_hold();
     test_tx_fill_error();
     test_read_set_error();
+    test_late_mark();
+    test_victim_touch();
     test_clean_copy();
     if (SigEnable) test_sig_victim();
     test_output_regs();
@@ -2781,6 +2979,8 @@ module tb_miss_bench
     $display("[%s] aborts %0d (capacity %0d, fill error %0d), clean copies %0d (dropped %0d, acknowledged %0d), WR_CLEAN %0d, signature inserts %0d, read-set victims %0d, busy drains %0d",
              Name, stat_aborts, stat_capacity_aborts, stat_error_aborts, stat_copies, stat_copy_drops,
              stat_clean_acks, stat_wr_cleans, stat_sig_inserts, stat_r_victims, stat_busy_cycles);
+    $display("[%s] loads held by a fill access %0d, second tag writes for a late mark %0d, victims with late R %0d",
+             Name, stat_held_loads, stat_lost_r, stat_late_r_victims);
     if ((stat_writebacks == 0) || (stat_upgrades == 0) || (stat_snoop_beats == 0) ||
         (stat_wb_reads == 0) || (stat_hold_cycles == 0) || (stat_free_acks == 0) ||
         (stat_copies == 0) || (stat_copy_drops == 0) || (stat_clean_acks == 0) ||
