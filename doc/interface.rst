@@ -1219,8 +1219,9 @@ read-only.
    * - 0x000
      - ``ID``
      - RO
-     - 0x4144_4C01
-     - [31:8] 0x41444C ("ADL"), [7:0] version 1.
+     - 0x4144_4C10
+     - [31:8] 0x41444C ("ADL"), [7:4] major and [3:0] minor version
+       (release 1.0).
    * - 0x004
      - ``BUILD``
      - RO

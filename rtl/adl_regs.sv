@@ -74,7 +74,7 @@ module adl_regs
   end
 
   localparam logic [23:0] IdBlock = 24'h41444C;
-  localparam logic [7:0] IdVersion = 8'h01;
+  localparam logic [7:0] IdVersion = 8'h10;
 
   function automatic logic [3:0] log2_field(input int unsigned value);
     return 4'($clog2(value));

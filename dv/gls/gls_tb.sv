@@ -4,7 +4,7 @@ module gls_tb;
 
   parameter integer SigBuild = 0;
 
-  localparam [31:0] IdValue = 32'h4144_4C01;
+  localparam [31:0] IdValue = 32'h4144_4C10;
   localparam [31:0] BuildValue = SigBuild ? 32'h0078_6631 : 32'h0078_6630;
   localparam integer NumLines = 25;
   localparam integer SetLines = 16;

@@ -19,7 +19,7 @@ localparam logic [ApbAddrWidth-1:0] RegFillErrors = 12'h054;
 localparam logic [ApbAddrWidth-1:0] RegMshrBusy = 12'h058;
 localparam logic [ApbAddrWidth-1:0] RegCycles = 12'h05c;
 localparam logic [ApbAddrWidth-1:0] RegLastMapped = 12'h05c;
-localparam logic [ApbDataWidth-1:0] IdValue = 32'h4144_4c01;
+localparam logic [ApbDataWidth-1:0] IdValue = 32'h4144_4c10;
 localparam int unsigned NumRegs = 24;
 
 // A conditional between string literals of different lengths pads the shorter one, so text

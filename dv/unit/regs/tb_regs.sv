@@ -66,7 +66,7 @@ module tb_regs;
     spec_access[3] = 1;
     spec_access[4] = 2;
     build_expected = {8'h00, 4'd7, 4'd8, 4'd6, 4'd6, 4'd3, 3'b000, SigBuild};
-    spec_reset[0] = 32'h4144_4C01;
+    spec_reset[0] = 32'h4144_4C10;
     spec_reset[1] = build_expected;
     field_reg = '{
         "ID",
@@ -321,7 +321,7 @@ module tb_regs;
 
   function automatic logic [31:0] model_value(input int unsigned offset);
     case (offset)
-      'h000:   return 32'h4144_4C01;
+      'h000:   return 32'h4144_4C10;
       'h004:   return build_expected;
       'h008:   return {25'd0, tx_depth, 3'd0, tx_active};
       'h00C:   return 32'h0;
@@ -504,7 +504,7 @@ module tb_regs;
             "ADL_ID_BLOCK_VALUE"
         ) != 32'h41444C || header(
             "ADL_ID_VERSION_VALUE"
-        ) != 32'h01) begin
+        ) != 32'h10) begin
       fail("header identification values");
     end
     if (header("ADL_COUNTER_MAX") != CounterMax) fail("header counter maximum");
@@ -866,7 +866,7 @@ module tb_regs;
     penable = 1'b1;
     #1;
     if (pready !== 1'b1) fail("pready low in the first cycle after reset");
-    if (prdata !== 32'h4144_4C01 || pslverr) fail("first access after reset");
+    if (prdata !== 32'h4144_4C10 || pslverr) fail("first access after reset");
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -897,7 +897,7 @@ module tb_regs;
     if ((rdata & hdr_mask[7]) >> hdr_shift[7] != Cfg.MaxNesting) fail("BUILD.MAX_NESTING");
     apb(1'b0, 12'(hdr_offset[0]), 32'h0, rdata, err, expected);
     if ((rdata & hdr_mask[0]) >> hdr_shift[0] != 'h41444C) fail("ID.BLOCK");
-    if ((rdata & hdr_mask[1]) >> hdr_shift[1] != 'h01) fail("ID.VERSION");
+    if ((rdata & hdr_mask[1]) >> hdr_shift[1] != 'h10) fail("ID.VERSION");
 
     // access types: a read-only write answers PSLVERR and changes nothing
     for (int i = 0; i < NumRegs; i++) begin

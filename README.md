@@ -8,6 +8,10 @@ write sets live in the cache. It is written in SystemVerilog for ASAP7 at
 400 MHz. Two builds come from one configuration struct: adl-base, and adl-sig,
 which adds a read-set signature.
 
+This is release 1.0 (the `ID` register reads 0x4144_4C10). It misses some
+of its targets, and every miss and every check not met is listed under
+Known issues with its reason.
+
 The specification is in [doc/](doc/index.rst), and the port-level contract is
 [Interface](doc/interface.rst). The register header is `sw/adl_regs.h`.
 
