@@ -301,19 +301,25 @@ A code review of the complete block, both builds, found the cases below.
        routing on congestion at 40% utilization.
      - timing (layout)
      - ``adl_tag`` serves line state through set-indexed read ports, and no
-       port carries the whole array. The load reads tag copy 0 whenever it
-       is in C0, the register counters count registered pulses, the snoop
-       unit's busy ways come from flops, and the signature is probed with
-       the snoop's accept and answers from flops. The data-way reservations
-       registered one cycle ahead, the drain's write grant and the victim
-       invalidation and choice from flops are not built, so the chain is
-       only partly cut: 705.6 ps (adl-base) and 598.4 ps (adl-sig) are still
-       missing, and ``adl_tag`` grew to 50,381 cells.
-     - partly built
+       port carries the whole array, and its hit compares take their state
+       from those ports. The load reads tag copy 0 whenever it is in C0, the
+       register counters count registered pulses, the snoop unit's busy ways
+       come from flops, and the signature is probed with the snoop's accept
+       and answers from flops. The snoop and fill accesses reserve their
+       ways from flops a cycle ahead, the pipe and the data array compute the
+       load and drain grants from the same signals, the urgency is a flop,
+       and the victim choice, the victim invalidation and the fill tag write
+       leave their units from flops. Unit by unit 122.6 ps (adl-base) and
+       122.1 ps (adl-sig) are still missing, on a path from the fill engine's
+       tag-write flops through the drain queue's choice to the load's
+       pseudo-LRU touch, and 5 crossings per build keep less than 300 ps.
+       ``adl_tag`` is 38,871 cells. The miss is listed as a known issue.
+     - built, target missed
      - ``make synth`` (crossing table). ``adl_tag`` as a block finished
        global routing with no overflow at 40% utilization, its detailed
-       routing was not finished. ``adl_sig`` as a block routed with no DRC
-       violation.
+       routing was not finished. ``adl_sig``, ``adl_miss_fill``,
+       ``adl_miss_wb``, ``adl_snoop`` and ``adl_pipe`` as blocks routed with
+       no DRC violation (the last four on the RTL before the queue).
    * - 4
      - Every MSHR is busy, and both fill buffers hold installed E fills
        whose COMP_ACK waits for the stores bound to them. An older store of

@@ -154,33 +154,36 @@ cover points in the RTL is hit in at least one build.
 | Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.4% | `make test` |
 | Signature false positives, 1,000 snoops to unread lines after 208 R-line evictions | reported | 1.3% (estimate 1.24%) | `make test` |
 | Lines and branches covered, each build | at least 90% | 98.9% and 98.9% (adl-base), 99.1% and 99.2% (adl-sig) | `make coverage` |
-| Clock, both builds, before placement | 400 MHz | met by the whole design, missed unit by unit by 705.6 ps (adl-base) and 598.4 ps (adl-sig), see below | `make synth` |
-| Clock, both builds, after layout | 400 MHz | not met, no top laid out; `adl_sig` as a block -168.3 ps setup at the slow corner | `make pnr` |
+| Clock, both builds, before placement | 400 MHz | met by the whole design, missed unit by unit by 122.6 ps (adl-base) and 122.1 ps (adl-sig), see below | `make synth` |
+| Clock, both builds, after layout | 400 MHz | not met, no top laid out; four adl-base blocks routed, see the known issues | `make pnr` |
 
 Synthesis (`make synth NUM_CORES=2`, before placement, data pins only, ideal
-clock), run on the RTL before the rest of a turned-away drain miss, which
-adds one term to the drain's release. The flow reads the 2,500 ps period
-from the SDC. The same run checks that no output port is reached from an
-input port through logic alone (no path found in either build).
+clock), run on the RTL of this release before its last two changes, which
+rename the queue's choice signals and set the identification version. The
+flow reads the 2,500 ps period from the SDC. The same run checks that no
+output port is reached from an input port through logic alone (no path
+found in either build).
 
 | Build | Cells | Flops | Macros | Setup WNS, slow corner | Hold WNS, slow corner | Setup WNS, fast corner | Hold WNS, fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| adl-base | 131,979 | 13,901 | 10 | +745.7 ps | +35.3 ps | +1399.8 ps | +20.1 ps |
-| adl-sig | 143,406 | 15,953 | 10 | +561.6 ps | +35.3 ps | +1316.1 ps | +29.0 ps |
+| adl-base | 131,592 | 14,842 | 10 | +269.7 ps | +35.3 ps | +1308.4 ps | +18.5 ps |
+| adl-sig | 143,803 | 16,896 | 10 | +239.6 ps | +35.3 ps | +1240.5 ps | +20.3 ps |
 
 `make synth` also synthesizes the design unit by unit, prints cells and
 flops per unit, times the units together at the slow corner and prints the
 worst setup and hold path of every crossing between blocks, with the units
 each path runs through. It fails when a crossing keeps less than 300 ps of
 setup slack or any path misses the clock (Microarchitecture, section Port
-budgets). Unit by unit the design misses 400 MHz by 705.6 ps in adl-base
-and 598.4 ps in adl-sig (916.5 ps and 906.5 ps before the set-indexed state
-ports and the registered crossings), and 19 of 37 crossings in adl-base and
-19 of 40 in adl-sig keep less than 300 ps of setup slack, so `make synth`
-fails. The worst path runs from a fill buffer's state read through the
-victim invalidation, the load's data request, the drain's write and read
-grants and the drain's tag request. Hold slack is at least +35.3 ps in both
-builds.
+budgets). Unit by unit the design misses 400 MHz by 122.6 ps in adl-base
+and 122.1 ps in adl-sig (916.5 ps and 906.5 ps before the set-indexed state
+ports, 705.6 ps and 598.4 ps before the registered reservations and the
+registered fill, victim and snoop accesses), and 5 of 37 crossings in
+adl-base and 5 of 40 in adl-sig keep less than 300 ps of setup slack, so
+`make synth` fails. The worst path runs from the fill engine's tag-write
+flops through the drain queue's write readiness and choice to the load's
+grant and its pseudo-LRU touch in `adl_tag`. Hold slack is at least +35.3 ps
+in both builds. `adl_tag` is 38,871 cells in adl-base (50,381 before its
+compares shared the state read ports).
 
 Both builds are above the 40,000 cells at which layout runs whole, so `make
 pnr` hardens seven units as blocks (`adl_tag`, `adl_pipe`, `adl_data` and
@@ -264,7 +267,8 @@ Verilator, which shows function but no unknown values.
   routing. `adl_miss_fill` (12,402 cells) routed with no DRC violation at
   -722.4 ps setup at the slow corner, `adl_miss_wb` (15,925 cells) at
   -183.6 ps and `adl_snoop` (17,608 cells) at -190.1 ps, hold met in all
-  three. `adl_data` stopped in power-grid insertion (PDN-0179, a channel
+  three. `adl_pipe` (19,831 cells) routed with no DRC violation at -518.1 ps
+  and met hold. `adl_data` stopped in power-grid insertion (PDN-0179, a channel
   between its eight macros could not be repaired). The first attempt laid
   out `adl_sig` (-168.3 ps at the slow corner, since registered) and took
   `adl_tag` through global routing. No top was laid out.
