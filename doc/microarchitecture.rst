@@ -886,6 +886,15 @@ known limits of the present RTL.
 
    * - Path
      - Reason
+   * - Snoop S2 events, victim invalidations and offered fill tag writes
+       (``snp_s2_valid``, ``victim_inval_valid``, ``fill_tag_wr_req``)
+       through the drain queue's write choice to the drain requests of
+       ``adl_data`` and to the load's grant and pseudo-LRU touch
+       (``ld_touch_valid``) in ``adl_tag``
+     - They come from flops of ``adl_snoop`` and ``adl_miss_fill``, but a
+       write on a line that leaves in the same cycle must not be chosen, so
+       they enter the choice of the same cycle. This is the worst unit-by-unit
+       path (``make synth``).
    * - Drain write report to ``adl_tag`` (``dr_write_valid``)
      - The grant follows the load's hit way, and the state write is not
        yet registered.
