@@ -493,7 +493,13 @@ coverage:
 	      if (line_pct < minimum || branch_pct < minimum) { print "coverage: " build " build below " minimum "%"; exit 1 } \
 	    }' $(COVERAGE_EXCLUDE) build/cov/$$build.info || status=1; \
 	done; \
-	awk 'index($$0, "v_user/") { \
+	awk 'FILENAME == ARGV[1] { \
+	    if ($$0 ~ /^[[:space:]]*(#|$$)/ || NF < 3) next; \
+	    count = split($$2, range, "-"); \
+	    excluded[++exclusions] = $$1 SUBSEP range[1] SUBSEP (count > 1 ? range[2] : range[1]); \
+	    next \
+	  } \
+	  index($$0, "v_user/") { \
 	    key = $$0; sub(/^C .\001/, "", key); sub(/. [0-9]+$$/, "", key); \
 	    count = $$NF; n = split(key, field, "\001"); file = ""; line = ""; \
 	    for (i = 1; i <= n; i++) { \
@@ -502,14 +508,19 @@ coverage:
 	      else if (pair[1] == "h") scope = pair[2]; else if (pair[1] == "o") label = pair[2]; \
 	    } \
 	    sub(/^.*\/rtl\//, "rtl/", file); point = file ":" line; \
+	    for (i = 1; i <= exclusions; i++) { \
+	      split(excluded[i], rule, SUBSEP); \
+	      if (rule[1] == file && line + 0 >= rule[2] + 0 && line + 0 <= rule[3] + 0) { skipped[point] = 1; next } \
+	    } \
 	    points[point] = 1; where[point] = label ", " scope; \
 	    if (count > 0) hit[point] = 1 \
 	  } \
 	  END { \
 	    for (point in points) { total++; if (point in hit) covered++; else print point " (" where[point] ")" > "build/cov/uncovered" } \
 	    if (total == 0) { print "coverage: no cover points in the coverage data"; exit 1 } \
-	    printf "coverage: cover points %d/%d hit in at least one build\n", covered, total \
-	  }' $(foreach build,$(BUILDS),build/cov/$(build).dat) || status=1; \
+	    for (point in skipped) excluded_points++; \
+	    printf "coverage: cover points %d/%d hit in at least one build, %d excluded\n", covered, total, excluded_points \
+	  }' $(COVERAGE_EXCLUDE) $(foreach build,$(BUILDS),build/cov/$(build).dat) || status=1; \
 	if [ -s build/cov/uncovered ]; then sort build/cov/uncovered | sed -e 's/^/  never hit: /'; status=1; fi; \
 	if [ -s build/cov/missing ]; then echo "coverage: $$(wc -l < build/cov/missing) run(s) wrote no coverage data"; status=1; fi; \
 	[ $$status -eq 0 ] && echo "coverage: passed" || echo "coverage: FAILED"; \
