@@ -295,8 +295,9 @@ Verilator, which shows function but no unknown values.
   `c_abort_full` (an abort with four queued entries), `c_drain_clean_wait`
   (a clean copy waiting for a queued plain write of its line), and
   `c_snoop_s1_drain_d1` and `c_snoop_drain_d1_tx` (a snoop in S1 meeting a
-  drain in D1, which now lasts one cycle). The unit testbenches drive the
-  first, second, fifth and sixth directly.
+  drain in D1, which now lasts one cycle). `tb_miss` reaches the first
+  with a directed case, `tb_dqueue` drives the second, and `tb_snoop` drives
+  the D1 match inputs of the last two.
 - Loads waiting for a fill are answered from the load-wait pool lowest index
   first, not oldest first.
 - The load replay bound of 5 cycles holds under drain pressure only. Snoop
