@@ -233,18 +233,19 @@ out is in the protocol model chapter.
 | Pipelines with a one-slot drain queue, D0 held for room | 567,670 | no error (114 s) |
 | Drain queue without the same-row order, the S1 match or the D1 events | | each fails as expected |
 
-Gate-level run (`make gls`, outside CI), on netlists of `make synth` from
-the RTL with the reset of the REQ and DAT out payload registers. In Icarus,
-from unknown state, every flop with a reset and the clock-gate latch is known
-after each reset (6,259 in adl-base, 8,307 in adl-sig), no output carries an
-unknown bit after link-up, payloads included, and all 116 checks of the
-harness pass in both builds. Besides loads, stores, a commit, a conflict
-abort and a reset in traffic, the netlist sends a WR_BACK of a dirty victim
-and takes its WB_ACK, takes an S grant and upgrades the line by RD_UNIQUE,
-receives errored fills, aborts a transaction on `irq_i` and takes register
-writes. The top-level tests `smoke`, `tx_commit_latency`,
-`tx_conflict_latency` and `reset_mid_traffic` pass on both netlists under
-Verilator, which shows function but no unknown values.
+Gate-level run (`make gls`, outside CI, here `dv/gls/run.sh` per simulator
+and build as `make gls` calls it), on netlists of `make synth` from the
+release RTL. In Icarus, from unknown state, every flop with a reset and the
+clock-gate latch is known after each reset (6,769 in adl-base, 8,823 in
+adl-sig), no output carries an unknown bit after link-up, payloads included,
+and all 116 checks of the harness pass in both builds. Besides loads,
+stores, a commit, a conflict abort and a reset in traffic, the netlist sends
+a WR_BACK of a dirty victim and takes its WB_ACK, takes an S grant and
+upgrades the line by RD_UNIQUE, receives errored fills, aborts a
+transaction on `irq_i` and takes register writes. The top-level tests
+`smoke`, `tx_commit_latency`, `tx_conflict_latency` and `reset_mid_traffic`
+pass on both netlists under Verilator, which shows function but no unknown
+values.
 
 ## Known issues
 
@@ -288,6 +289,9 @@ Verilator, which shows function but no unknown values.
   single-writer rule as written forbids the message, and the unit-level
   proof assumes the clean-copy case away.
 - The miss unit's progress proof is bounded (depth 32), not unbounded.
+- `.ci/run` now takes more than its aim of 160 CPU minutes (figures above),
+  mostly from the unit-level single-writer proof and the deeper whole-block
+  cover task in `make formal`.
 - Six cover points are not reached by any top-level test and are excluded
   from `make coverage` with their reasons: `c_r_lost` (a load sets R on a
   victim in its judging cycle), `c_row_order_wait` (two entries of one row
