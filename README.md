@@ -117,19 +117,20 @@ compiled without optimization and the rest with `-O2`, or `-Os` in the unit
 testbenches. Repeated builds share a ccache cache when ccache is installed,
 and every mutant copy compiles into the cache of the tree.
 
-One `.ci/run` on a clean clone with an empty HOME and an empty compiler
-cache, on this 8-core machine with a model check beside it for part of the
-time, took 24.2 minutes and 107 CPU minutes (user and system time of every
-process), against the aims of 40 minutes and 160 CPU minutes.
+One `.ci/run` on a clean clone of this release with an empty HOME and an
+empty compiler cache, on this 8-core machine with a synthesis and a
+gate-level run beside it for most of the time, took 38.0 minutes and 172
+CPU minutes (user and system time of every process), against the aims of 40
+minutes and 160 CPU minutes.
 
 | Step | Wall | CPU | Result |
 | --- | --- | --- | --- |
-| `make lint` | 3 s | 4 s | passed |
-| `make elab` | 16 s | 16 s | passed |
-| `make test COVERAGE=1` | 494 s | 2,716 s | 274 passed, 0 failed |
-| `make coverage COVERAGE_RUN=0` | 3 s | 3 s | passed |
-| `make formal` | 472 s | 1,270 s | 15 tasks passed |
-| `make mutants` | 463 s | 2,437 s | 72 killed, m25 waived |
+| `make lint` | 6 s | 6 s | passed |
+| `make elab` | 22 s | 22 s | passed |
+| `make test COVERAGE=1` | 711 s | 3,298 s | 279 passed, 0 failed |
+| `make coverage COVERAGE_RUN=0` | 5 s | 5 s | passed |
+| `make formal` | 929 s | 3,853 s | 19 tasks passed |
+| `make mutants` | 608 s | 3,152 s | 86 killed, m25 waived |
 
 Coverage of the top-level tests (`make coverage`): 129 of the 135 cover
 points in the RTL are hit in at least one build, and the other six are
@@ -154,7 +155,7 @@ excluded with their reasons.
 | Conflicting snoop to abort report | at most 4 cycles | 3 cycles | `make test` |
 | Conflicting snoop to SNP_RSP | at most 8 cycles | 3 cycles | `make test` |
 | Data-macro enables per access, random transactional mix | at most 1.3 | 1.18 (tag enables 1.09) | `make test` |
-| Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.4% | `make test` |
+| Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.6% | `make test` |
 | Signature false positives, 1,000 snoops to unread lines after 208 R-line evictions | reported | 1.3% (estimate 1.24%) | `make test` |
 | Lines and branches covered, each build | at least 90% | 98.9% and 98.9% (adl-base), 99.1% and 99.2% (adl-sig) | `make coverage` |
 | Clock, both builds, before placement | 400 MHz | met by the whole design, missed unit by unit by 122.6 ps (adl-base) and 122.1 ps (adl-sig), see below | `make synth` |
