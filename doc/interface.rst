@@ -401,20 +401,22 @@ the other direction. ``abort_valid_o`` stays high with a stable payload until
 example when the load-wait pool or the overlay table has no room, when a fill
 response takes the response slot, and while a load replays.
 ``st_req_ready_o`` is low when no store-buffer entry is free, whatever the
-address of the next store.
-Only one control operation is outstanding at a time. ``ctrl_req_ready_o`` is
-low from the acceptance of an operation until its response.
+address of the next store, and high whenever one is free. Only one control
+operation is outstanding at a time. ``ctrl_req_ready_o`` is low from the cycle
+after an acceptance through the cycle of that operation's response, and high
+otherwise.
 
 Loads
 -----
 
 A load that hits and wins its data way is answered exactly three cycles after
 it is accepted (accepted in cycle *t*, ``ld_rsp_valid_o`` in cycle *t* + 3).
-That is the minimum latency. A load delayed inside the block by a fill, a
-snoop data read or a drain, or by a fill response taking the response slot,
-is answered later, and a miss is answered after its fill. Loads are answered
-out of order by id. Each accepted load is answered once
-unless a reset intervenes.
+That is the minimum latency. A load whose enabled bytes all come from the
+store buffer is answered like a hit, whether or not its line is present. A
+load delayed inside the block by a fill, a snoop data read or a drain, or by
+a fill response taking the response slot, is answered later, and a miss is
+answered after its fill. Loads are answered out of order by id. Each accepted
+load is answered once unless a reset intervenes.
 
 A load answered with ``error`` set carries no data. The error comes from a
 fill with its error bit set (see `Fills and errors`_). The load is not
@@ -595,7 +597,8 @@ credit. Credit pulses are sent only while link up holds. Each sender keeps a
 credit counter per channel that is zero after reset, adds one per credit pulse
 and subtracts one per message sent. A message is sent only with a credit.
 After link up, each receiver returns its full depth one credit per cycle, and
-after that one credit for each buffer slot it frees.
+after that one credit for each buffer slot it frees. The first credit pulses
+of the block come at most two cycles after link up.
 
 .. list-table:: Credit pools
    :header-rows: 1
@@ -733,6 +736,9 @@ testbench model implements:
   directory, and dropped otherwise. WR_BACK removes the block from the
   directory. WR_CLEAN leaves it as the owner of a now clean copy. WB_ACK is
   always returned.
+* The home node updates its directory when it sends a fill, so it lists the
+  requester of an E grant as owner from that fill on. A WR_BACK or WR_CLEAN
+  sent between a fill and its COMP_ACK is therefore written to the L2.
 * Snoops are limited by the snoop credits. Snoop responses and snoop data are
   always taken.
 * Every REQ is taken out of the credited REQ buffer as it arrives, and its
@@ -811,14 +817,20 @@ Fills and errors
 ----------------
 
 A fill is installed into the way chosen for it. Waiting loads are answered
-from the fill, and waiting stores are written afterwards. When the fill grants
-E, its COMP_ACK is sent only after those stores are in the line, so a snoop
-that follows the fill finds them there. A fill that grants S leaves the
-stores to issue their own RD_UNIQUE.
+from the fill, and the store-buffer entries waiting on it are written
+afterwards. When the fill grants E, its COMP_ACK is sent only after those
+entries are in the line, so a snoop that follows the fill finds them there. A
+store accepted after the entry of its row has stopped taking merges takes an
+entry of its own, which does not wait on the fill and can be written after a
+later fill of the line. A fill that grants S leaves the waiting entries to
+issue their own RD_UNIQUE.
 
 A fill with ``error`` set installs nothing. The loads waiting on it are
-answered with ``error``. The stores waiting on it are dropped and counted in
-``STORE_DROPS``. The fill sets ``FILL_ERROR`` and is counted in
+answered with ``error``, and the store-buffer entries waiting on it are
+dropped and counted in ``STORE_DROPS``. A load or store of the line accepted
+before the block has sent the fill's COMP_ACK and answered its waiting loads
+can still join the fill, and it is then answered with ``error`` or dropped
+like the others. The fill sets ``FILL_ERROR`` and is counted in
 ``FILL_ERRORS``. A shared copy that the request was upgrading is invalidated,
 and the transaction aborts when that copy was in its read set (see
 `Aborts`_). COMP_ACK is sent. A later access to the line starts a new
@@ -882,8 +894,8 @@ testbench must accept both.
      - The snoop is answered from the current state. Between a fill and its
        COMP_ACK no snoop of the line arrives (home-node guarantee).
    * - Fill with error and waiting loads and stores
-     - Loads answered with ``error``, stores dropped and counted, COMP_ACK
-       sent (see `Fills and errors`_).
+     - Loads answered with ``error``, store-buffer entries dropped and
+       counted, COMP_ACK sent (see `Fills and errors`_).
    * - ``CtrlFence`` and outstanding stores
      - The response waits for all earlier stores, including stores waiting
        on fills. A store dropped by a fill error no longer holds the fence.
@@ -928,13 +940,14 @@ the adl-sig build the read set can also spill into a signature.
 States
 ------
 
-The transaction state is IDLE, ACTIVE, COMMIT or ABORTED, with a depth of 0
-to 7. All loads and stores accepted in ACTIVE are transactional. Requests carry
-no transactional flag, and the control-operation rule of the core port keeps
-the boundary exact. Every transaction ends with exactly one of the following:
-a ``StatusOk`` response to its outermost ``CtrlCommit``, a ``StatusAborted``
-response to a control operation (explicit and nesting aborts), or an abort
-report on ``abort_o`` (all other causes).
+The transaction state is IDLE, ACTIVE, COMMIT or ABORTED. The depth is 1 to
+7 in ACTIVE and 0 in every other state. All loads and stores accepted in
+ACTIVE are transactional. Requests carry no transactional flag, and the
+control-operation rule of the core port keeps the boundary exact. Every
+transaction ends with exactly one of the following: a ``StatusOk`` response
+to its outermost ``CtrlCommit``, a ``StatusAborted`` response to a control
+operation (explicit and nesting aborts), or an abort report on ``abort_o``
+(all other causes).
 
 .. list-table:: Control operations with transactions
    :header-rows: 1
@@ -945,8 +958,9 @@ report on ``abort_o`` (all other causes).
      - Response and effect
    * - ``CtrlBegin``
      - IDLE
-     - Waits until the store buffer is empty, enters ACTIVE at depth 1,
-       ``StatusOk`` with depth 1.
+     - Waits until the store buffer is empty, then answers ``StatusOk`` with
+       depth 1. The state is ACTIVE at depth 1 from the cycle of that
+       response.
    * - ``CtrlBegin``
      - ACTIVE, depth 1 to 6
      - Depth plus one, ``StatusOk``.
@@ -1310,7 +1324,8 @@ read-only.
      - ``STORE_DROPS``
      - RO
      - 0
-     - Stores dropped by fill errors.
+     - Store-buffer entries dropped by fill errors. Stores merged into one
+       entry count once.
    * - 0x054
      - ``FILL_ERRORS``
      - RO

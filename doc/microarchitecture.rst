@@ -375,8 +375,10 @@ RSP out credit available, a snoop waits at most three cycles in the queue, so
 its SNP_RSP leaves within six cycles of acceptance. The credit is sent from a
 flop in the cycle after it is decided, as are SNP_RSP and COMP_ACK, so no
 input port of the block reaches ``snp_credit_o``, ``rsp_valid_o`` or
-``rsp_o`` through logic. The first credit therefore leaves one cycle after
-link up, and ``tag_starved`` holds credits back from the cycle after it rises.
+``rsp_o`` through logic. ``adl_l1`` registers ``hn_link_ready_i`` as well,
+so the first credit leaves one cycle after link up, or two when
+``hn_link_ready_i`` rises in or after the cycle in which ``link_ready_o``
+rises. ``tag_starved`` holds credits back from the cycle after it rises.
 
 Conflicts
 ---------
@@ -456,7 +458,8 @@ REQ and DAT out leave from output registers. A message takes its credit when
 it enters its register and is on the port in the next cycle, so no port
 depends on the 512-bit write-back select or on an input of the same cycle.
 Snoop data enters the DAT register ahead of write-back data. The fill and
-WB_ACK credit outputs are driven from flops, one cycle after link up.
+WB_ACK credit outputs are driven from flops and start in the same cycle as
+the snoop credits (see `Snoop pipeline`_).
 
 ``adl_miss`` accepts ``MshrEntries`` and ``WriteBackEntries`` from 2 to 16,
 because their ids travel in the 4-bit fabric id, ``FillBufferEntries`` from 1
@@ -587,7 +590,7 @@ Fill errors
 A fill with its error bit set installs nothing. The loads waiting on it are
 answered with error. A recorded S way is invalidated, because the home node no
 longer lists this block for the line. The store entries waiting on the MSHR
-are dropped and counted in ``STORE_DROPS``, which leaves out stores an abort
+are dropped and counted in ``STORE_DROPS``, which leaves out entries an abort
 has already removed. If a dropped store was transactional, ``adl_miss`` raises
 ``capacity_abort_req`` in the next cycle and the transaction aborts with
 ``CauseCapacity``. COMP_ACK is sent and the fill buffer and the MSHR are
