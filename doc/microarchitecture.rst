@@ -220,9 +220,9 @@ Stores and the store buffer
 ===========================
 
 A store is written into the store buffer at the end of the cycle in which it
-is accepted. It merges into the entry of the same 16-byte row that has not yet
-been picked for draining, or takes a free entry. At most one such entry exists
-per row, and entries of one row drain in age order. ``st_req_ready_o`` is low
+is accepted. It merges into the open entry of the same 16-byte row, or takes a
+free entry. An entry stays open until it becomes eligible for draining, so at
+most one open entry exists per row, and entries of one row drain in age order. ``st_req_ready_o`` is low
 when no entry is free. A store accepted in ACTIVE is transactional. A store
 accepted in ABORTED or in the abort cycle is dropped, and the abort edge frees
 every entry.
