@@ -736,8 +736,9 @@ Transactions
      - exists
    * - ``tx_power_mix``
      - The random transactional mix with the block, both peers and the
-       reference model. Prints the data- and tag-macro enables per access
-       and the gate figure, and compares them with the targets.
+       reference model. Compares the SRAM macro enables per access (data
+       and tag macros together) and the gate figure with the targets, and
+       prints the data- and tag-macro enables beside them.
      - DR10
      - exists
 
@@ -982,16 +983,16 @@ assumptions are:
      -
      - 1.288
 
-The estimate lies just below the target of 1.3, and the figure is sensitive to
-the mix. With single-doubleword store runs the store term alone rises to 0.80
-and the total to about 1.6. If transactions held 60% of the runs, the clean-
-copy term would be 0.38 and the total about 1.4. The clean copies that clean-
-before-speculate requires are the largest term that the row buffer and lazy
-drain cannot reduce.
+The data-macro estimate is sensitive to the mix. With single-doubleword store
+runs the store term alone rises to 0.80 and the total to about 1.6. If
+transactions held 60% of the runs, the clean-copy term would be 0.38 and the
+total about 1.4. The clean copies that clean-before-speculate requires are the
+largest term that the row buffer and lazy drain cannot reduce.
 
 Tag-macro enables are estimated at about 1.0 per access (0.60 for loads, 0.27
 for drains, the rest for fills, snoops and drains retried after clean
-copies). They are reported beside the data figure.
+copies). The target of 1.3 counts the enables of both macros, so the estimate
+for it is about 2.3 per access.
 
 The same run measures the gated logic. A cycle is non-transactional when
 ``adl_txc`` is IDLE. With about one transaction every 50 cycles and one
@@ -1027,13 +1028,14 @@ Targets
      - ``random_hit_stream``, independent random loads and stores to
        resident lines
      - ``make test``
-   * - Data-macro enables per access
+   * - SRAM macro enables per access, random transactional mix
      - at most 1.3
-     - ``tx_power_mix``, ``DATA_ENABLES`` over accepted loads and stores
+     - ``tx_power_mix``, ``DATA_ENABLES`` plus ``TAG_ENABLES`` over
+       accepted loads and stores
      - ``make test``
-   * - Tag-macro enables per access
+   * - Data- and tag-macro enables per access, each
      - reported
-     - ``tx_power_mix``, ``TAG_ENABLES``
+     - ``tx_power_mix``, ``DATA_ENABLES`` and ``TAG_ENABLES``
      - ``make test``
    * - Gated logic idle
      - at least 95% of non-transactional cycles
@@ -1059,6 +1061,19 @@ Targets
      - 400 MHz, both builds, slow and fast corners
      - synthesis and layout
      - ``make synth``, ``make pnr``
+
+A test prints each figure on a line ``MEASURE <name> <value> target
+<target> met`` or ``missed``, or ``MEASURE <name> <value> reported`` for a
+figure without a target. A missed target fails its test once the test's other
+checks have run. A test that misses a target is marked ``known`` at the end of
+its line in ``dv/tests/tests.list`` and is listed among the known issues.
+``make test`` reports such a run as known and never as failed, whatever the
+cause. A test that judges a met target beside a missed one is therefore listed
+twice on the same seed, and ``+targets=<name>[,<name>]`` names the figures
+each line judges. The other figures of that run are printed with ``not judged
+in this run``, and a name in ``+targets`` that the test never measures fails
+it. ``tx_power_mix`` is listed in this way, judging the gate figure on one
+line and the SRAM macro enables on the known one.
 
 Other checks
 ============

@@ -414,17 +414,69 @@ module tb_top
                      u_home.abort_lines_checked, u_home.abort_lines_probed));
       if (tb_model_pkg::tx_state != CoreIdle) info($sformatf("transaction %0d still open at the end", tb_model_pkg::tx_id));
     end
+    judge_targets();
     verdict_printed = 1'b1;
     $display("TEST PASSED: %s", test_name);
     $finish;
   endtask
 
+  // targets
+  string targets_measured[$];
+  string targets_missed[$];
+
+  // the names in +targets=a,b, none without the plusarg
+  function automatic bit named_targets(output string names[$]);
+    string list;
+    int start;
+    names.delete();
+    if (!$value$plusargs("targets=%s", list)) return 1'b0;
+    start = 0;
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == ",") begin
+        names.push_back(list.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit listed(string name, string names[$]);
+    foreach (names[i]) if (names[i] == name) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Without +targets a run judges every figure it measures. With it, the other figures are
+  // printed and not judged, so that a test with a met and a missed target can be listed twice.
   function automatic void measure(string name, real value, real target, bit higher_is_better);
+    string names[$];
     bit met;
     string verdict;
     met = higher_is_better ? value >= target : value <= target;
     verdict = met ? "met" : "missed";
+    if (named_targets(names) && !listed(name, names)) begin
+      $display("MEASURE %s %0.4f target %0.4f %s, not judged in this run", name, value, target, verdict);
+      return;
+    end
     $display("MEASURE %s %0.4f target %0.4f %s", name, value, target, verdict);
+    targets_measured.push_back(name);
+    if (!met) targets_missed.push_back(name);
+  endfunction
+
+  // a name in +targets that was never measured fails the run as well, so a misspelt name cannot
+  // leave its target unjudged
+  function automatic void judge_targets();
+    string names[$];
+    string missed;
+    void'(named_targets(names));
+    foreach (names[i]) begin
+      if (!listed(names[i], targets_measured)) begin
+        fail($sformatf("target %s named in +targets was not measured", names[i]));
+      end
+    end
+    if (targets_missed.size() == 0) return;
+    missed = targets_missed[0];
+    for (int i = 1; i < targets_missed.size(); i++) missed = {missed, " ", targets_missed[i]};
+    fail($sformatf("target missed: %s", missed));
   endfunction
 
   // Every test is an initial block of its own, registered with ADL_TEST and started when its

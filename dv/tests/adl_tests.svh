@@ -278,10 +278,8 @@ task automatic run_stream(string name, line_t loads_from[$], line_t stores_to[$]
   read_register(RegTagEnables, tag_end);
   if (u_home.dut_reads != reads) fail($sformatf("%0d accesses of the hit stream missed", u_home.dut_reads - reads));
   // every hit stream has the same target, one load and one store per cycle together
-  $display("MEASURE hit_%s_loads_per_cycle %0.4f target 1.0000 (1 load + 1 store per cycle) %s", name, load_rate,
-           either(load_rate >= 1.0, "met", "missed"));
-  $display("MEASURE hit_%s_stores_per_cycle %0.4f target 1.0000 (1 load + 1 store per cycle) %s", name, store_rate,
-           either(store_rate >= 1.0, "met", "missed"));
+  measure($sformatf("hit_%s_loads_per_cycle", name), load_rate, 1.0, 1'b1);
+  measure($sformatf("hit_%s_stores_per_cycle", name), store_rate, 1.0, 1'b1);
   info($sformatf("%s stream: data-macro enables per access %0.3f, tag-macro enables per access %0.3f",
                  name, real'(data_end - data_start) / real'(2 * count), real'(tag_end - tag_start) / real'(2 * count)));
 endtask

@@ -492,7 +492,7 @@ task automatic test_tx_conflict_latency();
   finish_test();
 endtask
 
-// data- and tag-macro enables per access and gate figure over the random transactional mix
+// SRAM macro enables per access and gate figure over the random transactional mix
 task automatic test_tx_power_mix();
   longint unsigned measured;
   longint unsigned loads;
@@ -554,7 +554,8 @@ task automatic test_tx_power_mix();
   end
   info($sformatf("mix: %0d runs, %0d in transactions, %0d loads %0d stores, %0d reads to the home node",
                  mix_runs, mix_tx_runs, reg_loads, reg_stores, u_home.dut_reads));
-  measure("data_enables_per_access", real'(reg_data) / real'(reg_loads + reg_stores), 1.3, 1'b0);
+  measure("sram_enables_per_access", (real'(reg_data) + real'(reg_tag)) / real'(reg_loads + reg_stores), 1.3, 1'b0);
+  $display("MEASURE data_enables_per_access %0.4f reported", real'(reg_data) / real'(reg_loads + reg_stores));
   $display("MEASURE tag_enables_per_access %0.4f reported", real'(reg_tag) / real'(reg_loads + reg_stores));
   gate_figure("mix", 64'(reg_gated), 64'(reg_cycles), u_core.tx_cycles - tx_start, u_core.aborted_cycles - aborted_start,
               u_core.async_aborts - async_start, 1'b1);
