@@ -101,8 +101,8 @@ the unit testbenches (``tb_<unit>``) whose checks cover the case. It says
      - target missed, hang
      - Row buffer in ``adl_data``, lazy drain, drain priority after two lost
        cycles or under occupancy, invalid-way search from way (set mod 8).
-       Throughput is measured on the in-place and copy streams, and the
-       random stream is reported.
+       Throughput is measured on the in-place, copy and random streams, and
+       the random stream misses it (listed in the README's known issues).
      - ``inplace_stream``, ``copy_stream``, ``random_hit_stream``,
        ``drain_starvation``, ``warmup_spread``, ``load_vs_pressure_drain``,
        ``tb_pipe`` drain urgency and load pressure cases, ``tb_data``
@@ -112,10 +112,10 @@ the unit testbenches (``tb_<unit>``) whose checks cover the case. It says
        data enables per access on a 60/40 mix with 2% misses. Counting tag
        enables, a hit alone costs two.
      - target missed
-     - Row buffer and lazy drain. The figure counts data-macro enables and
-       reports tag enables beside it. The mix and the estimate are in
-       Verification plan, section Random transactional mix, and the estimate
-       is 1.288.
+     - Row buffer and lazy drain. The figure counts data-macro and tag-macro
+       enables and is missed (listed in the README's known issues). The mix
+       and the estimate are in Verification plan, section Random
+       transactional mix.
      - ``tx_power_mix``
    * - DR11
      - A unit-stride load stream needs eight load-wait entries per line, so a
@@ -145,10 +145,10 @@ the unit testbenches (``tb_<unit>``) whose checks cover the case. It says
      - ``make synth`` (127,108 and 139,148 cells), ``make pnr`` (not
        run yet)
 
-DR10 also fixed the reading of the target. "SRAM macro enables per access" is
-taken as data-macro enables, because a tag-first hit needs one tag enable and
-one data enable by construction. Tag-macro enables are measured and reported
-beside the figure.
+The target of DR10 counts every SRAM macro enable, tags included. A tag-first
+hit needs one tag enable and one data enable by construction, so the row
+buffer and the lazy drain bring the figure down only to about two. The
+data-macro figure is reported beside it.
 
 Second review
 =============
