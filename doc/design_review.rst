@@ -102,7 +102,7 @@ the unit testbenches (``tb_<unit>``) whose checks cover the case. It says
      - Row buffer in ``adl_data``, lazy drain, drain priority after two lost
        cycles or under occupancy, invalid-way search from way (set mod 8).
        Throughput is measured on the in-place, copy and random streams, and
-       the random stream misses it (listed in the README's known issues).
+       the random stream misses it (a listed known issue).
      - ``inplace_stream``, ``copy_stream``, ``random_hit_stream``,
        ``drain_starvation``, ``warmup_spread``, ``load_vs_pressure_drain``,
        ``tb_pipe`` drain urgency and load pressure cases, ``tb_data``
@@ -113,9 +113,8 @@ the unit testbenches (``tb_<unit>``) whose checks cover the case. It says
        enables, a hit alone costs two.
      - target missed
      - Row buffer and lazy drain. The figure counts data-macro and tag-macro
-       enables and is missed (listed in the README's known issues). The mix
-       and the estimate are in Verification plan, section Random
-       transactional mix.
+       enables and is missed (a listed known issue). The mix and the
+       estimate are in Verification plan, section Random transactional mix.
      - ``tx_power_mix``
    * - DR11
      - A unit-stride load stream needs eight load-wait entries per line, so a
