@@ -259,11 +259,11 @@ module adl_tag
   logic      [NumSets-1:0][LruBits-1:0] lru_q;
   logic      [NumSets-1:0][LruBits-1:0] lru_d;
 
-  // Each field takes the first writer in the order gang invalidate, gang
-  // clear, snoop, victim, fill, clean ack, drain, load touch. The snoop is a
-  // ceiling over the writers below it, so a victim invalidate of the same
-  // cycle still wins. A transactional drain write in the abort cycle counts as
-  // a W line, because its data must not survive the abort.
+  // Each field takes the first writer in the order gang invalidate, gang clear, snoop, victim,
+  // fill, clean ack, drain, load touch. The snoop is a ceiling over the writers below it, so a
+  // victim invalidate of the same cycle still wins. A transactional touch sets R beside a fill
+  // too, because a load can hit the S copy of an upgrade as its tag is written. A transactional
+  // drain write in the abort cycle counts as a W line, because its data must not survive the abort.
   always_comb begin
     /*verilator unroll_disable*/
     for (int set = 0; set < NumSets; set++) begin
@@ -309,7 +309,7 @@ module adl_tag
           r_d[set][way] = 1'b0;
           w_d[set][way] = 1'b0;
         end else if (fill) begin
-          r_d[set][way] = fill_tag_wr_r_i;
+          r_d[set][way] = fill_tag_wr_r_i | (touch & ld_touch_tx_i);
           w_d[set][way] = 1'b0;
         end else begin
           r_d[set][way] = r_q[set][way] | (touch & ld_touch_tx_i);
@@ -575,6 +575,22 @@ module adl_tag
   a_w_is_m :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|written_not_m))
   else $error("line with W set is not M");
+
+  // A transactional touch is in the next read set unless its line is invalidated
+  // or the sets clear in the same cycle. The load pipe turns a hit on a line
+  // invalidated in that cycle into a miss.
+  logic touch_inval;
+
+  assign touch_inval = (victim_inval_valid_i && victim_inval_set_i == ld_touch_set_i &&
+                        victim_inval_way_i == ld_touch_way_i) ||
+                       (snp_update_valid_i && snp_update_state_i == MesiI &&
+                        snp_update_set_i == ld_touch_set_i && snp_update_way_i == ld_touch_way_i);
+
+  a_touch_r :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ld_touch_valid_i && ld_touch_tx_i && !tx_gang_clear_i && !tx_gang_inval_i &&
+                   !touch_inval |-> r_d[ld_touch_set_i][ld_touch_way_i])
+  else $error("transactional load touch left out of the read set");
 
   // a W line never has a clean copy in flight, and only a commit lowers it
   assert property (@(posedge clk_i) disable iff (!rst_ni)
