@@ -263,6 +263,7 @@ module tb_tag;
       "victim+touch",
       "victim+drain",
       "fill+touch",
+      "fill+tx_touch",
       "gang_clear+write",
       "gang_inval+tx_drain",
       "gang_inval+fill"
@@ -564,6 +565,7 @@ module tb_tag;
     count("victim+touch", victim && touch);
     count("victim+drain", victim && drain);
     count("fill+touch", fill && touch);
+    count("fill+tx_touch", fill && touch && s.touch_tx);
     count("gang_clear+write", s.gang_clear && (snoop || victim || fill || drain));
     count("gang_inval+tx_drain", s.gang_inval && drain && s.dw_tx);
     count("gang_inval+fill", s.gang_inval && fill);
@@ -600,7 +602,6 @@ module tb_tag;
           count_collisions(s, touch, drain, clean, fill, victim, snoop);
         end
 
-        if (touch && s.touch_tx) r = 1'b1;
         if (drain) begin
           mesi = MesiM;
           if (s.dw_tx) w = 1'b1;
@@ -611,6 +612,10 @@ module tb_tag;
           r = s.fwr_r;
           w = 1'b0;
         end
+        // A transactional load that read the line joins the read set, even
+        // when a fill writes the line in the same cycle. Only an invalidation
+        // of the line or the end of the transaction takes it out again.
+        if (touch && s.touch_tx) r = 1'b1;
         if (victim) begin
           mesi = MesiI;
           r = 1'b0;
@@ -1071,6 +1076,95 @@ module tb_tag;
     step(s);
   endtask
 
+  // A transactional hit on an S copy in the cycle in which its upgrade writes
+  // the tag. The fill's own R is taken a cycle early and cannot hold this hit.
+  task automatic directed_upgrade();
+    stim_t s;
+
+    for (int round = 0; round < 3; round++) begin
+      install(40, 2, 32'h0000_4002, MesiS, 1'b0, 1'b0);
+      s = idle_stim(1'b1);
+      s.frd = 1'b1;
+      s.frd_set = 40;
+      step(s);
+      s = idle_stim(1'b1);
+      s.fwr = 1'b1;
+      s.fwr_set = 40;
+      s.fwr_way = 2;
+      s.fwr_tag = 32'h0000_4002;
+      s.fwr_state = MesiE;
+      s.fwr_r = round == 2;
+      s.touch = 1'b1;
+      s.touch_set = 40;
+      s.touch_way = 2;
+      s.touch_tx = round != 1;
+      step(s);
+      expect_line(40, 2, MesiE, m_r[40][2], 0);
+      if (m_r[40][2] != (round != 1)) fail("directed: model read set after the upgrade");
+      s = idle_stim(1'b1);
+      s.vi = 1'b1;
+      s.vi_set = 40;
+      s.vi_way = 2;
+      step(s);
+    end
+
+    // the hit marks only its own line beside an install into the same set
+    install(41, 5, 32'h0000_4105, MesiE, 1'b0, 1'b0);
+    s = idle_stim(1'b1);
+    s.frd = 1'b1;
+    s.frd_set = 41;
+    step(s);
+    s = idle_stim(1'b1);
+    s.fwr = 1'b1;
+    s.fwr_set = 41;
+    s.fwr_way = 6;
+    s.fwr_tag = 32'h0000_4106;
+    s.fwr_state = MesiS;
+    s.touch = 1'b1;
+    s.touch_set = 41;
+    s.touch_way = 5;
+    s.touch_tx = 1'b1;
+    step(s);
+    expect_line(41, 5, MesiE, 1, 0);
+    expect_line(41, 6, MesiS, 0, 0);
+
+    // A hit in a cycle in which a snoop lookup refuses the tag write marks the
+    // S copy at once. The write granted next carries R from the miss unit.
+    install(40, 2, 32'h0000_4002, MesiS, 1'b0, 1'b0);
+    s = idle_stim(1'b1);
+    s.frd = 1'b1;
+    s.frd_set = 40;
+    step(s);
+    s = idle_stim(1'b1);
+    s.fwr = 1'b1;
+    s.fwr_set = 40;
+    s.fwr_way = 2;
+    s.fwr_tag = 32'h0000_4002;
+    s.fwr_state = MesiE;
+    s.snp_req = 1'b1;
+    s.snp_set = 3;
+    s.touch = 1'b1;
+    s.touch_set = 40;
+    s.touch_way = 2;
+    s.touch_tx = 1'b1;
+    step(s);
+    expect_line(40, 2, MesiS, 1, 0);
+    s.snp_req = 1'b0;
+    s.snp_line = make_line(32'h1, 3);
+    s.touch = 1'b0;
+    s.fwr_r = 1'b1;
+    step(s);
+    expect_line(40, 2, MesiE, 1, 0);
+
+    // an abort takes both marks out
+    s = idle_stim(1'b1);
+    s.gang_inval = 1'b1;
+    step(s);
+    expect_line(40, 2, MesiE, 0, 0);
+    expect_line(41, 5, MesiE, 0, 0);
+    step(idle_stim(1'b1));
+  endtask
+
   // random traffic
   bit    rand_dense;
   bit    rand_tx;
@@ -1181,6 +1275,19 @@ module tb_tag;
           if (!tag_free(fill_stim.fwr_set, fill_stim.fwr_way, fill_stim.fwr_tag)) begin
             fill_stim.fwr_tag = {$urandom()};
           end
+          // now and then an upgrade, which writes an S copy again with its own tag
+          if ($urandom_range(99) < 25) begin
+            for (int offset = 0; offset < NumWays; offset++) begin
+              way_t way;
+              way = fill_stim.fwr_way + way_t'(offset);
+              if (m_mesi[fill_stim.fwr_set][way] == MesiS &&
+                  m_tag_known[fill_stim.fwr_set][way]) begin
+                fill_stim.fwr_way = way;
+                fill_stim.fwr_tag = m_tag[fill_stim.fwr_set][way];
+                break;
+              end
+            end
+          end
           fill_stim.fwr_state = $urandom_range(3) == 0 ? MesiS : MesiE;
           fill_stim.fwr_r = rand_tx && ($urandom_range(1) == 1);
           fill_next_read = $urandom_range(99) < 30;
@@ -1201,6 +1308,12 @@ module tb_tag;
       s.fwr_tag = fill_stim.fwr_tag;
       s.fwr_state = fill_stim.fwr_state;
       s.fwr_r = fill_stim.fwr_r;
+      // a load may hit the line in the cycle the fill writes it
+      if (m_mesi[s.fwr_set][s.fwr_way] != MesiI && $urandom_range(99) < 30) begin
+        s.touch = 1'b1;
+        s.touch_set = s.fwr_set;
+        s.touch_way = s.fwr_way;
+      end
       // the read of the next fill may queue behind the install
       if (fill_next_read) begin
         s.frd = 1'b1;
@@ -1295,6 +1408,7 @@ module tb_tag;
 
     directed();
     directed_sets();
+    directed_upgrade();
 
     while (cycles < RandomCycles) begin
       rand_dense = ($urandom_range(3) != 0);
