@@ -354,9 +354,10 @@ Fill engine and tags
        fill write since. Granted only in a cycle without a snoop lookup, and
        then ``ld_tag_gnt`` is low. The request and its fields leave
        ``adl_miss_fill`` from flops and stay until granted. R is taken in
-       the cycle before each offer. A mark that arrives in the write cycle
-       is set by a second read and write of the same set, made before the
-       next fill read. An offered tag write also cancels a queued drain of its
+       the cycle before each offer. A transactional load touch of the
+       written way in the write cycle sets R with the write. A mark of a
+       joining load that arrives in the write cycle is set by a second read
+       and write of the same set, made before the next fill read. An offered tag write also cancels a queued drain of its
        set and way and holds its write (``fill_inst_valid`` in ``adl_pipe``),
        so the queue sees the offer from flops and not the grant, which
        follows the snoop lookup of the same cycle.
