@@ -473,6 +473,7 @@ module tb_top
   `include "adl_plan_tests.svh"
   `include "adl_cover_tests.svh"
   `include "adl_drain_tests.svh"
+  `include "adl_race_tests.svh"
 
   initial begin
     longint unsigned seed;

@@ -1,0 +1,367 @@
+// reads of the core held at the home node until released
+task automatic hold_reads();
+  u_home.miss_latency_min = 1_000_000;
+  u_home.miss_latency_max = 1_000_000;
+endtask
+
+task automatic free_reads();
+  u_home.miss_latency_min = 20;
+  u_home.miss_latency_max = 60;
+endtask
+
+function automatic int held_read_slot(line_t line);
+  /*verilator unroll_disable*/
+  for (int s = 0; s < $size(u_home.slots); s++) begin
+    if (u_home.slots[s].valid && u_home.slots[s].agent == AgentDut && u_home.slots[s].line == line) return s;
+  end
+  return -1;
+endfunction
+
+// A released read is filled two cycles later, because the home node queues the fill at the next
+// edge and the block takes it at the edge after. The tests check their offsets at the port.
+task automatic release_read(line_t line, string what);
+  int slot;
+  slot = held_read_slot(line);
+  if (slot < 0) fail($sformatf("%s: setup: the home node holds no read of line 0x%h", what, line));
+  if (u_home.slots[slot].phase.name() != "PhaseGrant") begin
+    fail($sformatf("%s: setup: the read of line 0x%h is in phase %s, not waiting for its grant", what, line,
+                   u_home.slots[slot].phase.name()));
+  end
+  u_home.slots[slot].ready_at = cycle;
+endtask
+
+// An S line is upgraded by a store of a transaction that aborts, so its RD_UNIQUE stays open into
+// the next transaction. That transaction loads the line offset cycles after the E fill of the
+// upgrade arrives, a peer's transactional store invalidates the line, and the COMMIT, accepted
+// in the cycle after the SNP_INVAL, must be answered with the conflict.
+task automatic upgrade_touch_case(line_t x, int unsigned offset, string what);
+  longint unsigned start;
+  longint unsigned second;
+  longint unsigned peer_start;
+  int control;
+  int commit;
+  int first_load;
+  int load;
+  int fill;
+  int snoop;
+  int abort;
+  int waited;
+  int unsigned reads;
+
+  share_line(x, what);
+  hold_reads();
+
+  // the first transaction leaves its upgrade open
+  start = cycle;
+  control = seen_ctrl.size();
+  hold_abort_report(1'b1);
+  u_core.control(CtrlBegin);
+  u_core.store(dw_at(x, 3), 8'hff);
+  wait_req(x, ReqRdUnique, start, what);
+  u_core.control(CtrlAbort, 8'h5a);
+  wait_ctrl_done(control + 2, what);
+  expect_ctrl(control, CtrlBegin, StatusOk, 1, CauseNone, 8'h00, what);
+  expect_ctrl(control + 1, CtrlAbort, StatusAborted, 0, CauseExplicit, 8'h5a, what);
+
+  // the second transaction begins with the upgrade still open
+  second = cycle;
+  u_core.control(CtrlBegin);
+  wait_ctrl_done(control + 3, what);
+  expect_ctrl(control + 2, CtrlBegin, StatusOk, 1, CauseNone, 8'h00, what);
+  if (fill_of(x, start) >= 0) fail($sformatf("%s: setup: the upgrade was filled before the second transaction began", what));
+  reads = u_home.reads_of(x);
+
+  // fill and load, offset cycles apart
+  first_load = u_core.load_log.size();
+  free_reads();
+  release_read(x, what);
+  u_core.load(dw_at(x, 5), 8'hff, offset);
+  waited = 0;
+  while (u_core.load_log.size() == first_load || comp_ack_of(x, second) < 0) begin
+    next_cycle();
+    if (++waited > 400) fail($sformatf("%s: the load or the COMP_ACK of the upgrade did not come in 400 cycles", what));
+  end
+  fill = fill_of(x, second);
+  load = latest_load(dw_at(x, 5));
+  if (fill < 0) fail($sformatf("%s: COMP_ACK of line 0x%h without a fill", what, x));
+  if (seen_fills[fill].error || seen_fills[fill].state != MesiE) begin
+    fail($sformatf("%s: setup: the upgrade fill came %s with error %0d", what, seen_fills[fill].state.name(),
+                   seen_fills[fill].error));
+  end
+  if (load < first_load || u_core.load_log[load].error) fail($sformatf("%s: the load of the line was not answered with data", what));
+  if (u_core.load_log[load].accepted != seen_fills[fill].at + 64'(offset)) begin
+    fail($sformatf("%s: setup: the load was accepted in cycle %0d, %0d cycles after the fill in cycle %0d", what,
+                   u_core.load_log[load].accepted, longint'(u_core.load_log[load].accepted) - longint'(seen_fills[fill].at),
+                   seen_fills[fill].at));
+  end
+  if (u_home.reads_of(x) != reads) fail($sformatf("%s: setup: the load sent a read of its own, so it did not meet the upgrade", what));
+  if (count_reqs(x, ReqRdUnique, start) != 1) fail($sformatf("%s: setup: %0d RD_UNIQUE of the line", what, count_reqs(x, ReqRdUnique, start)));
+  if (aborts_since(second) != 0) fail($sformatf("%s: an abort report before the snoop", what));
+
+  info($sformatf("%s: upgrade fill in cycle %0d, load accepted in cycle %0d and answered in cycle %0d", what,
+                 seen_fills[fill].at, u_core.load_log[load].accepted, u_core.load_log[load].answered));
+
+  // peer write, then the COMMIT one cycle behind its snoop
+  peer_start = cycle;
+  u_home.hold_snoops = 1'b1;
+  u_peer1.store(dw_at(x, 5), 8'hff, 1'b1);
+  wait_snoop_queued(x, what);
+  fire_snoops();
+  next_cycle();
+  commit = seen_ctrl.size();
+  u_core.control(CtrlCommit);
+  wait_ctrl_done(commit + 1, what);
+  snoop = snoop_since(x, peer_start);
+  if (snoop < 0 || seen_snoops[snoop].op != SnpInval || !seen_snoops[snoop].req_tx) begin
+    fail($sformatf("%s: setup: the peer's store sent no SNP_INVAL with req_tx", what));
+  end
+  if (seen_ctrl[commit].accepted != seen_snoops[snoop].at + 1) begin
+    fail($sformatf("%s: setup: the COMMIT was accepted in cycle %0d, the SNP_INVAL in cycle %0d", what,
+                   seen_ctrl[commit].accepted, seen_snoops[snoop].at));
+  end
+  info($sformatf("%s: SNP_INVAL in cycle %0d, COMMIT accepted in cycle %0d and answered %s in cycle %0d", what,
+                 seen_snoops[snoop].at, seen_ctrl[commit].accepted, seen_ctrl[commit].rsp.status.name(),
+                 seen_ctrl[commit].answered));
+  hold_abort_report(1'b0);
+  settle_all();
+  expect_ctrl(commit, CtrlCommit, StatusAborted, 0, CauseConflict, 8'h00, what);
+  expect_one_abort(second, CauseConflict, what);
+  abort = first_abort_since(second);
+  check_abort_bound(snoop, abort, what);
+  if (!seen_snoops[snoop].answered || seen_snoops[snoop].state != MesiI || seen_snoops[snoop].data) begin
+    fail($sformatf("%s: SNP_INVAL of the read line answered %s with data %0d, expected I without data", what,
+                   seen_snoops[snoop].state.name(), seen_snoops[snoop].data));
+  end
+endtask
+
+task automatic test_tx_upgrade_fill_touch();
+  tx_start();
+  /*verilator unroll_disable*/
+  for (int unsigned offset = 0; offset <= 8; offset++) begin
+    upgrade_touch_case(set_line(32 + offset, 6), offset, $sformatf("load %0d cycles after the upgrade fill", offset));
+  end
+  finish_test();
+endtask
+
+// adl-sig: a transaction has written seven lines of a set and read the eighth, held S, so a
+// transactional miss into the set evicts the read line into the signature. Three snoops of
+// absent lines of other sets start offset cycles after the fill of the miss arrives (before it
+// for a negative offset) and take the tag copy of the fill. A peer's transactional store to the
+// evicted line must then abort the transaction. Every run starts from reset so that the way
+// choices repeat.
+task automatic sig_victim_case(int offset, string what);
+  line_t written[$];
+  line_t others[$];
+  line_t x;
+  line_t z;
+  line_data_t values[$];
+  longint unsigned start;
+  longint unsigned peer_start;
+  int control;
+  int fill;
+  int first_snoop;
+  int snoop;
+  int waited;
+  int unsigned reads[$];
+  logic [ApbDataWidth-1:0] last_line;
+
+  x = set_line(19, 0);
+  z = set_line(19, 8);
+  /*verilator unroll_disable*/
+  for (int tag = 1; tag < 8; tag++) written.push_back(set_line(19, tag));
+  others = '{set_line(20, 40), set_line(21, 40), set_line(22, 40)};
+  tx_start();
+  make_exclusive(written, values);
+  share_line(x, what);
+
+  // read x, write the other seven
+  start = cycle;
+  control = seen_ctrl.size();
+  hold_abort_report(1'b1);
+  u_core.control(CtrlBegin);
+  u_core.load(dw_at(x, 2));
+  /*verilator unroll_disable*/
+  foreach (written[i]) u_core.store(dw_at(written[i], i % 8), 8'hff);
+  u_core.control(CtrlFence);
+  wait_ctrl_done(control + 2, what);
+  expect_ctrl(control, CtrlBegin, StatusOk, 1, CauseNone, 8'h00, what);
+  expect_ctrl(control + 1, CtrlFence, StatusOk, -1, CauseNone, 8'h00, what);
+  /*verilator unroll_disable*/
+  foreach (written[i]) if (count_reqs(written[i], ReqRdUnique, start) != 0 || count_reqs(written[i], ReqWrClean, start) != 0) begin
+    fail($sformatf("%s: setup: the store to line 0x%h did not hit its E copy", what, written[i]));
+  end
+  if (count_reqs(x, ReqRdShared, start) != 0) fail($sformatf("%s: setup: the load of the S line missed", what));
+
+  // the miss into the set, its fill held
+  hold_reads();
+  u_core.load(dw_at(z, 0));
+  wait_req(z, ReqRdShared, start, what);
+  u_home.hold_snoops = 1'b1;
+  /*verilator unroll_disable*/
+  foreach (others[i]) u_home.probe(others[i], i == 1);
+  /*verilator unroll_disable*/
+  foreach (others[i]) wait_snoop_queued(others[i], what);
+  free_reads();
+  first_snoop = seen_snoops.size();
+  if (offset < 0) begin
+    fire_snoops();
+    idle_cycles(-offset);
+    release_read(z, what);
+  end else begin
+    release_read(z, what);
+    idle_cycles(offset);
+    fire_snoops();
+  end
+  waited = 0;
+  while (comp_ack_of(z, start) < 0 || u_core.outstanding_count() != 0) begin
+    next_cycle();
+    if (++waited > 400) fail($sformatf("%s: the load of line 0x%h or its COMP_ACK did not come in 400 cycles", what, z));
+  end
+  idle_cycles(8);
+  fill = fill_of(z, start);
+  if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) begin
+    fail($sformatf("%s: setup: line 0x%h was not filled E without error", what, z));
+  end
+  if (seen_snoops.size() < first_snoop + 3) fail($sformatf("%s: setup: the three snoops were not sent", what));
+  if (longint'(seen_snoops[first_snoop].at) - longint'(seen_fills[fill].at) != longint'(offset)) begin
+    fail($sformatf("%s: setup: the first snoop came in cycle %0d, the fill in cycle %0d", what,
+                   seen_snoops[first_snoop].at, seen_fills[fill].at));
+  end
+  if (aborts_since(start) != 0) fail($sformatf("%s: the transaction aborted before the peer's store", what));
+
+  // seven written lines and z hit, so the eighth way no longer holds x
+  /*verilator unroll_disable*/
+  foreach (written[i]) reads.push_back(u_home.reads_of(written[i]));
+  reads.push_back(u_home.reads_of(z));
+  /*verilator unroll_disable*/
+  foreach (written[i]) u_core.load(dw_at(written[i], 7));
+  u_core.load(dw_at(z, 7));
+  wait_fabric_quiet(what);
+  /*verilator unroll_disable*/
+  foreach (written[i]) if (u_home.reads_of(written[i]) != reads[i]) fail($sformatf("%s: setup: written line 0x%h left the set", what, written[i]));
+  if (u_home.reads_of(z) != reads[7]) fail($sformatf("%s: setup: line 0x%h was not installed", what, z));
+  if (aborts_since(start) != 0) fail($sformatf("%s: the transaction aborted before the peer's store", what));
+  info($sformatf("%s: fill of line 0x%h in cycle %0d, snoops in cycles %0d to %0d, read line 0x%h evicted", what, z,
+                 seen_fills[fill].at, seen_snoops[first_snoop].at, seen_snoops[first_snoop+2].at, x));
+
+  // a peer writes the evicted read line
+  peer_start = cycle;
+  u_peer1.store(dw_at(x, 2), 8'hff, 1'b1);
+  wait_snoop_answered(x, peer_start, what);
+  snoop = snoop_since(x, peer_start);
+  if (seen_snoops[snoop].op != SnpInval || !seen_snoops[snoop].req_tx) fail($sformatf("%s: setup: the peer's store sent no SNP_INVAL with req_tx", what));
+  if (seen_snoops[snoop].state != MesiI || seen_snoops[snoop].data) begin
+    fail($sformatf("%s: SNP_INVAL of the evicted read line answered %s with data %0d, expected I without data", what,
+                   seen_snoops[snoop].state.name(), seen_snoops[snoop].data));
+  end
+  wait_abort_raised(peer_start, 400, what);
+  check_abort_bound(snoop, first_abort_since(peer_start), what);
+  hold_abort_report(1'b0);
+  settle_all();
+  expect_one_abort(start, CauseConflict, what);
+  read_register(RegLastAbortLine, last_line);
+  if (last_line != 32'(x)) fail($sformatf("%s: LAST_ABORT_LINE reads %08h for line 0x%h", what, last_line, x));
+endtask
+
+task automatic test_sig_victim_tag_race();
+  need_sig_build();
+  /*verilator unroll_disable*/
+  for (int offset = -4; offset <= 4; offset++) begin
+    sig_victim_case(offset, $sformatf("snoops %0d cycles from the fill", offset));
+  end
+  finish_test();
+endtask
+
+// Stores to an absent line wait on one RD_UNIQUE, whose fill returns with its error bit set. Each
+// dropped store-buffer entry counts once in STORE_DROPS, however many stores merged into it.
+typedef struct {
+  int unsigned dw;
+  logic [7:0]  be;
+} drop_store_t;
+
+task automatic store_drop_case(line_t y, drop_store_t stores[$], int unsigned entries, string what,
+                               output logic [ApbDataWidth-1:0] drops);
+  longint unsigned start;
+  longint unsigned at;
+  longint unsigned accepted;
+  logic [ApbDataWidth-1:0] errors;
+  int control;
+  int fill;
+  int first_store;
+  int waited;
+
+  clear_counters(at);
+  start = cycle;
+  control = seen_ctrl.size();
+  accepted = u_core.stores_accepted;
+  first_store = u_core.store_log.size();
+  u_home.forced_errors.push_back(y);
+  hold_reads();
+  /*verilator unroll_disable*/
+  foreach (stores[i]) u_core.store(dw_at(y, stores[i].dw), stores[i].be);
+  u_core.control(CtrlFence);
+
+  // every entry has looked up its line before the fill comes
+  wait_req(y, ReqRdUnique, start, what);
+  waited = 0;
+  while (seen_ctrl.size() <= control) begin
+    next_cycle();
+    if (++waited > 400) fail($sformatf("%s: the fence was not accepted in 400 cycles", what));
+  end
+  idle_cycles(40);
+  if (seen_ctrl[control].done) fail($sformatf("%s: the fence was answered before the fill", what));
+  free_reads();
+  release_read(y, what);
+  wait_ctrl_done(control + 1, what);
+  settle_all();
+
+  expect_ctrl(control, CtrlFence, StatusOk, 0, CauseNone, 8'h00, what);
+  if (u_core.stores_accepted != accepted + 64'(stores.size())) fail($sformatf("%s: setup: not every store was accepted", what));
+  fill = fill_of(y, start);
+  if (fill < 0 || !seen_fills[fill].error) fail($sformatf("%s: setup: the fill of line 0x%h carried no error", what, y));
+  if (seen_ctrl[control].answered < seen_fills[fill].at) fail($sformatf("%s: the fence was answered before the errored fill", what));
+  if (comp_ack_of(y, start) < 0) fail($sformatf("%s: no COMP_ACK for the errored fill", what));
+  if (count_reqs(y, ReqRdUnique, start) != 1) begin
+    fail($sformatf("%s: setup: %0d RD_UNIQUE of the line, so not every store waited on the errored fill", what,
+                   count_reqs(y, ReqRdUnique, start)));
+  end
+  read_register(RegFillErrors, errors);
+  if (errors != 1) fail($sformatf("%s: FILL_ERRORS reads %0d after one errored fill", what, errors));
+  read_register(RegStoreDrops, drops);
+  info($sformatf("%s: stores accepted in cycles %0d to %0d, errored fill in cycle %0d, fence answered in cycle %0d, STORE_DROPS %0d, expected %0d",
+                 what, u_core.store_log[first_store].accepted, u_core.store_log[$].accepted, seen_fills[fill].at,
+                 seen_ctrl[control].answered, drops, entries));
+endtask
+
+task automatic test_store_drops_entries();
+  drop_store_t stores[$];
+  logic [ApbDataWidth-1:0] drops;
+  string wrong;
+  string what;
+  tx_start();
+  wrong = "";
+
+  // one full doubleword in each of two to four rows
+  /*verilator unroll_disable*/
+  for (int unsigned rows = 2; rows <= 4; rows++) begin
+    what = $sformatf("stores to %0d rows of one line", rows);
+    stores.delete();
+    /*verilator unroll_disable*/
+    for (int unsigned row = 0; row < rows; row++) stores.push_back('{dw: 2 * row + row % 2, be: 8'hff});
+    store_drop_case(set_line(44 + rows, 3), stores, rows, what, drops);
+    if (drops != rows) wrong = {wrong, $sformatf(" %s read %0d, expected %0d;", what, drops, rows)};
+  end
+
+  // three stores merged into one entry, its mask left partial
+  what = "three stores merged into one row";
+  stores = '{'{dw: 4, be: 8'hff}, '{dw: 5, be: 8'h0f}, '{dw: 4, be: 8'h3c}};
+  store_drop_case(set_line(49, 3), stores, 1, what, drops);
+  if (drops != 1) wrong = {wrong, $sformatf(" %s read %0d, expected 1;", what, drops)};
+
+  if (wrong != "") fail($sformatf("STORE_DROPS:%s", wrong));
+  finish_test();
+endtask
+
+`ADL_TEST(tx_upgrade_fill_touch, test_tx_upgrade_fill_touch())
+`ADL_TEST(sig_victim_tag_race, test_sig_victim_tag_race())
+`ADL_TEST(store_drops_entries, test_store_drops_entries())
