@@ -383,7 +383,9 @@ module adl_miss_fill
   logic                                             evict_rechoose;
   logic                                             evict_dirty;
   logic                                             evict_need_tag;
+  logic                                             snoop_wait;
   logic                                             tag_ok;
+  logic                                             tag_early;
   logic                                             evict_go;
   logic                                             write_ok;
   logic                                             eng_granted;
@@ -451,13 +453,19 @@ module adl_miss_fill
     // A snoop of the dirty line in S1 would send its SNP_RSP a cycle before the WR_BACK
     // can leave, so the eviction waits for it. A snoop in the invalidation cycle
     // answers a cycle after the WR_BACK can leave.
-    // the hold may start in the cycle the set's tags are read, the judgement needs them
+    // Before the set's tags reach the read port the line is not known, so any snoop in
+    // S1 counts as one of the line.
+    snoop_wait = evict_dirty && snp_miss_valid_i &&
+                 (!fb_tag_read_q[victim_fb] || (snp_miss_line_i == victim_line));
+    // The hold of an E or M victim may start in the cycle the set's tags are read. Its
+    // judgement and the eviction of an S victim use victim_line, and the read port shows
+    // the tags of a read only from the cycle after its grant.
     tag_ok = fb_tag_read_q[victim_fb] ||
              (fill_tag_rd_req_o && fill_tag_rd_gnt_i && !rw_pend_q && tag_fb == victim_fb);
+    tag_early = phase_q == VictimEvict && (victim_state.mesi inside {MesiE, MesiM});
     evict_go       = evict_active && !evict_rechoose && !victim_busy && busy_fresh &&
-                     (!evict_need_tag || (phase_q == VictimJudge ? fb_tag_read_q[victim_fb] : tag_ok)) &&
-                     !(evict_dirty && snp_miss_valid_i && (snp_miss_line_i == victim_line)) &&
-                     (!evict_dirty || wb_free_avail_i);
+                     (!evict_need_tag || (tag_early ? tag_ok : fb_tag_read_q[victim_fb])) &&
+                     !snoop_wait && (!evict_dirty || wb_free_avail_i);
   end
 
   assign eng_granted = port_gnt && !port_copy_q;
@@ -1155,6 +1163,30 @@ module adl_miss_fill
 
   a_victim_no_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !eng_go || !victim_copy[victim_way]);
+
+  // buffer whose tags the read port shows, cleared by a second read of an install and
+  // by a new fill into that buffer
+  logic               read_tags_own_q;
+  logic [FillIdW-1:0] read_tags_fb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_tags_own_q <= 1'b0;
+      read_tags_fb_q  <= '0;
+    end else if (fill_tag_rd_req_o && fill_tag_rd_gnt_i) begin
+      read_tags_own_q <= !rw_pend_q;
+      read_tags_fb_q  <= tag_fb;
+    end else if (fill_valid_i && (arrive_fb == read_tags_fb_q)) begin
+      read_tags_own_q <= 1'b0;
+    end
+  end
+
+  // victim_line is used only while the read port shows the tags of the victim's own read
+  a_victim_line_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !((eng_go && evict_need_tag) ||
+      (phase_q == VictimEvict && eng_hold && evict_dirty && snp_miss_valid_i)) ||
+    (read_tags_own_q && (read_tags_fb_q == victim_fb)));
 
   a_hold_no_choice :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(victim_hold_i && choose_do));

@@ -2744,6 +2744,87 @@ module tb_miss_bench
     default_knobs();
   endtask
 
+  // adl-sig: a read-set S line is the only victim left in its set, and the fill's tag read
+  // is refused until the victim waits in its eviction cycle, as when snoop lookups hold
+  // tag copy 1. The grant then comes in that cycle, while the read port still shows the
+  // tags of the fill before, which was of another set.
+  task automatic test_shared_victim_tags();
+    int set = 41;
+    int other = 42;
+    int way = 5;
+    int inserts;
+    int aborts;
+    int start;
+    bit raced;
+    bit inserted;
+    line_t line;
+    line_t victim;
+    line_t inserted_line;
+    $display("[%s %0d] test_shared_victim_tags", Name, cycle);
+    busy_pct = 0;
+    hold_pct = 0;
+    push_load(make_line(9710, other), 0, 8'h00);
+    wait_idle(2000, "fill of another set");
+
+    tx_begin();
+    for (int w = 0; w < NumWays; w++) begin
+      line = make_line(9600 + w, set);
+      if (w == way) begin
+        preload(line, w, MesiS, pattern(line), 1'b1);
+      end else begin
+        preload(line, w, MesiM, pattern(line) ^ {16{32'h4444_0000 + w}}, 1'b0, 1'b1, pattern(line));
+      end
+    end
+    victim = make_line(9600 + way, set);
+    if (tm_held[way] == line_tag(victim)) begin
+      fail("test setup: the read port already holds the victim's tag");
+    end
+    inserts     = stat_sig_inserts;
+    aborts      = stat_capacity_aborts;
+    tag_gnt_pct = 0;
+    @(posedge clk);
+
+    push_load(make_line(9650, set), 0, 8'h00, 1'b1);
+    start = cycle;
+    @(posedge clk);
+    #1;
+    while (!(dut.u_fill.victim_ready && (2'(dut.u_fill.phase_q) == 2'd0) && fill_tag_rd_req)) begin
+      @(posedge clk);
+      #1;
+      if (cycle - start > 500) fail("test setup: the victim never waited for its tags");
+    end
+    tag_gnt_pct   = 100;
+    raced         = 1'b0;
+    inserted      = 1'b0;
+    inserted_line = '0;
+    while (!idle()) begin
+      @(posedge clk);
+      #1;
+      if (fill_tag_rd_req && fill_tag_rd_gnt) begin
+        raced |= dut.u_fill.victim_ready && (2'(dut.u_fill.phase_q) == 2'd0) &&
+                 !dut.u_fill.fb_tag_read_q[dut.u_fill.victim_fb];
+      end
+      if (sig_insert_valid) begin
+        inserted      = 1'b1;
+        inserted_line = sig_insert_line;
+      end
+      if (cycle - start > 2000) fail("S victim with its tags read late did not finish");
+    end
+    repeat (4) @(posedge clk);
+    if (!raced) fail("test setup: the tag read was not granted in the victim's eviction cycle");
+    if (tm_find(make_line(9650, set)) != way) fail("fill not placed in the read-set S way");
+    if (!inserted) fail("read-set S victim not inserted into the signature");
+    if (inserted_line != victim) begin
+      fail($sformatf("signature insert of line %h, expected the victim %h", inserted_line, victim));
+    end
+    if (stat_sig_inserts != inserts + 1) fail("not one signature insert for the S victim");
+    if (stat_capacity_aborts != aborts || !tx_active) begin
+      fail("S victim in the signature aborted the transaction");
+    end
+    tx_commit();
+    default_knobs();
+  endtask
+
   // the fabric outputs leave from registers: the checks of every cycle compare REQ and
   // DAT with the state marked sent one edge earlier, and snoop beats one cycle late
   task automatic test_output_regs();
@@ -2958,6 +3039,7 @@ module tb_miss_bench
     test_victim_touch();
     test_clean_copy();
     if (SigEnable) test_sig_victim();
+    if (SigEnable) test_shared_victim_tags();
     test_output_regs();
     // the held errored fill would take the only fill buffer from the unrelated miss
     if (Cfg.FillBufferEntries >= 2) begin
