@@ -495,7 +495,7 @@ judges the line from the state flops (dirty, R, W, a clean copy, a busy way,
 a free write-back entry). It then either registers the invalidation for the
 next cycle or gives the way up and makes the choice again. The first cycle
 may coincide with the read of the set's tags, which the judgement needs for
-a dirty victim. A dirty victim is not invalidated while a snoop of its line
+a dirty victim or one with R. A dirty victim is not invalidated while a snoop of its line
 is in S1, because that snoop's SNP_RSP would leave before the WR_BACK.
 
 In the invalidation cycle the way is accessed again (row 0 written for a
@@ -506,7 +506,9 @@ finds the dirty data in the line or in the entry. Its four rows are read from
 the invalidation cycle on, when no drain can write the line any more, and the
 fill then writes its rows. An S victim cannot turn dirty or take W, so its
 invalidation and first row write are registered straight from the cycle of
-the decision.
+the decision. An S victim with R is decided only in a cycle after the read of
+its set's tags, because the tag read port shows a read's tags from the cycle
+after its grant and the victim's line address goes into the signature.
 
 A load served from the row buffer does not need the macro, so a
 transactional load can still set R on the victim in the judging cycle. If
