@@ -495,8 +495,9 @@ judges the line from the state flops (dirty, R, W, a clean copy, a busy way,
 a free write-back entry). It then either registers the invalidation for the
 next cycle or gives the way up and makes the choice again. The first cycle
 may coincide with the read of the set's tags, which the judgement needs for
-a dirty victim or one with R. A dirty victim is not invalidated while a snoop of its line
-is in S1, because that snoop's SNP_RSP would leave before the WR_BACK.
+a dirty victim or one with R. A dirty victim is not invalidated while a
+snoop of its line is in S1, because that snoop's SNP_RSP would leave before
+the WR_BACK.
 
 In the invalidation cycle the way is accessed again (row 0 written for a
 clean victim, read for a dirty one), so the way is held from the judgement to
