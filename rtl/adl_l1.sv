@@ -94,6 +94,7 @@ module adl_l1
   localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries);
   localparam int unsigned WbIdW = $clog2(Cfg.WriteBackEntries);
   localparam int unsigned MshrBusyW = $clog2(Cfg.MshrEntries + 1);
+  localparam int unsigned StoreDropW = $clog2(Cfg.StoreBufferEntries + 1);
 
   // configuration range
   if (Cfg.PaWidth != PaWidth || Cfg.Sets != NumSets || Cfg.Ways != NumWays ||
@@ -358,7 +359,7 @@ module adl_l1
   logic            [      AbortCodeWidth-1:0]               abort_code;
   logic            [          DepthWidth-1:0]               tx_depth;
   logic                                                     fill_error_event;
-  logic                                                     store_drop_event;
+  logic            [          StoreDropW-1:0]               store_drops;
   logic                                                     ld_accept;
   logic                                                     st_accept;
   logic            [             NumWays-1:0]               data_enables;
@@ -492,7 +493,8 @@ module adl_l1
       .sb_empty_o          (sb_empty),
       .tx_busy_o           (tx_pipe_busy),
       .ld_accept_o         (ld_accept),
-      .st_accept_o         (st_accept)
+      .st_accept_o         (st_accept),
+      .store_drops_o       (store_drops)
   );
 
   adl_tag #(
@@ -700,7 +702,6 @@ module adl_l1
       .sig_insert_valid_o  (sig_insert_valid),
       .sig_insert_line_o   (sig_insert_line),
       .fill_error_event_o  (fill_error_event),
-      .store_drop_event_o  (store_drop_event),
       .mshr_busy_o         (mshr_busy)
   );
 
@@ -856,7 +857,7 @@ module adl_l1
       .abort_code_i      (abort_code),
       .conflict_line_i   (conflict_line),
       .fill_error_event_i(fill_error_event),
-      .store_drop_event_i(store_drop_event),
+      .store_drops_i     (store_drops),
       .ld_accept_i       (ld_accept),
       .st_accept_i       (st_accept),
       .data_enables_i    (data_enables),

@@ -129,7 +129,6 @@ module adl_miss
 
     // register events
     output logic fill_error_event_o,
-    output logic store_drop_event_o,
     output logic [MshrBusyW-1:0] mshr_busy_o
 );
 
@@ -440,8 +439,7 @@ module adl_miss
       .capacity_abort_o    (capacity_abort_o),
       .sig_insert_valid_o  (sig_insert_valid_o),
       .sig_insert_line_o   (sig_insert_line_o),
-      .fill_error_event_o  (fill_error_event_o),
-      .store_drop_event_o  (store_drop_event_o)
+      .fill_error_event_o  (fill_error_event_o)
   );
 
   adl_miss_wb #(

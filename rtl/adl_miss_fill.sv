@@ -125,8 +125,7 @@ module adl_miss_fill
     output logic                     capacity_abort_o,
     output logic                     sig_insert_valid_o,
     output logic [LineAddrWidth-1:0] sig_insert_line_o,
-    output logic                     fill_error_event_o,
-    output logic                     store_drop_event_o
+    output logic                     fill_error_event_o
 );
 
   localparam int unsigned FillIdW = (FillNum > 1) ? $clog2(FillNum) : 1;
@@ -850,9 +849,6 @@ module adl_miss_fill
   assign mshr_done_id_o     = done_install ? tag_mshr : free_id_o;
   assign mshr_done_error_o  = !done_install && free_error;
   assign fill_error_event_o = free_error;
-  // stores emptied from the store buffer by an abort are no longer bound, so only stores
-  // still bound to the mshr count as dropped by the error
-  assign store_drop_event_o = free_error && mshr_store_i[free_id_o] && sb_mshr_wait_i[free_id_o];
 
   // a fill error that drops a transactional store aborts like a capacity eviction
   logic error_tx_store;

@@ -6,7 +6,8 @@ module adl_pipe
     parameter type load_rsp_t = adl_load_rsp_t,
     parameter type store_req_t = adl_store_req_t,
     localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries),
-    localparam int unsigned QueueSlots = 4
+    localparam int unsigned QueueSlots = 4,
+    localparam int unsigned StoreDropW = $clog2(Cfg.StoreBufferEntries + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -130,8 +131,9 @@ module adl_pipe
     output logic tx_busy_o,
 
     // events
-    output logic ld_accept_o,
-    output logic st_accept_o
+    output logic                  ld_accept_o,
+    output logic                  st_accept_o,
+    output logic [StoreDropW-1:0] store_drops_o
 );
 
   localparam int unsigned Entries = Cfg.StoreBufferEntries;
@@ -273,6 +275,7 @@ module adl_pipe
       .mshr_done_id_i    (mshr_done_id_i),
       .mshr_done_error_i (mshr_done_error_i),
       .mshr_wait_o       (sb_mshr_wait_o),
+      .drop_count_o      (store_drops_o),
       .pressure_o        (pressure),
       .empty_o           (sb_empty),
       .tx_busy_o         (sb_tx_busy)

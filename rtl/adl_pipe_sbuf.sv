@@ -6,7 +6,8 @@ module adl_pipe_sbuf
     localparam int unsigned Entries = Cfg.StoreBufferEntries,
     localparam int unsigned EntryIdWidth = $clog2(Cfg.StoreBufferEntries),
     localparam int unsigned MshrIdW = $clog2(Cfg.MshrEntries),
-    localparam int unsigned RowAddrWidth = DwAddrWidth - 1
+    localparam int unsigned RowAddrWidth = DwAddrWidth - 1,
+    localparam int unsigned StoreDropW = $clog2(Cfg.StoreBufferEntries + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -61,6 +62,7 @@ module adl_pipe_sbuf
     input  logic [        MshrIdW-1:0] mshr_done_id_i,
     input  logic                       mshr_done_error_i,
     output logic [Cfg.MshrEntries-1:0] mshr_wait_o,
+    output logic [     StoreDropW-1:0] drop_count_o,
 
     // status
     output logic pressure_o,
@@ -195,6 +197,7 @@ module adl_pipe_sbuf
   // entry state
   logic [Entries-1:0] d1_release_sel;
   logic [Entries-1:0] done_sel;
+  logic [Entries-1:0] error_drop;
   logic [Entries-1:0] free_now;
   logic done_on_release;
 
@@ -204,6 +207,7 @@ module adl_pipe_sbuf
     for (int i = 0; i < Entries; i++) begin
       d1_release_sel[i] = d1_release_i && d1_release_entry_i == EntryIdWidth'(i);
       done_sel[i] = mshr_done_valid_i && mshr_q[i] == mshr_done_id_i;
+      error_drop[i] = 1'b0;
       state_d[i] = state_q[i];
       case (state_q[i])
         EntryFree: begin
@@ -233,6 +237,7 @@ module adl_pipe_sbuf
               state_d[i] = EntryClosed;
             end else if (done_on_release) begin
               state_d[i] = mshr_done_error_i ? EntryFree : EntryClosed;
+              error_drop[i] = mshr_done_error_i;
             end else begin
               state_d[i] = EntryWait;
             end
@@ -241,6 +246,7 @@ module adl_pipe_sbuf
         EntryWait: begin
           if (done_sel[i]) begin
             state_d[i] = mshr_done_error_i ? EntryFree : EntryClosed;
+            error_drop[i] = mshr_done_error_i;
           end
         end
         default: state_d[i] = EntryFree;
@@ -394,6 +400,19 @@ module adl_pipe_sbuf
     end
   end
 
+  // entries dropped by a fill error, counted from a flop
+  // an entry that the error drops in the cycle of an abort is counted, because it was still
+  // bound to the MSHR
+  logic [StoreDropW-1:0] drop_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_count_q <= '0;
+    end else begin
+      drop_count_q <= StoreDropW'($countones(error_drop));
+    end
+  end
+
   // outputs
   assign st_req_ready_o = st_ready_q;
   assign st_accept_o = st_accept;
@@ -404,6 +423,7 @@ module adl_pipe_sbuf
   assign entry_mask_o = mask_q;
   assign entry_tx_o = tx_q;
   assign pressure_o = pressure_q;
+  assign drop_count_o = drop_count_q;
   assign empty_o = ~(|valid);
   assign tx_busy_o = |(valid & tx_q);
 
@@ -516,6 +536,21 @@ module adl_pipe_sbuf
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    tx_aborted_i || tx_abort_i |-> !write_valid_o)
   else $error("store written while the transaction is aborted");
+
+  a_error_drops_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (error_drop & ~waiting & ~(d1_release_sel & {Entries{done_on_release}})) == '0)
+  else $error("fill error dropped an entry that did not wait for its MSHR");
+
+  a_error_drops_all :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_done_valid_i && mshr_done_error_i |->
+                   (waiting & done_sel & ~error_drop) == '0)
+  else $error("entry left waiting on an errored MSHR");
+
+  a_error_drops_freed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   |error_drop |=> ($past(error_drop) & valid) == '0)
+  else $error("entry dropped by a fill error still held");
 
   a_ready_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(st_req_ready_o))

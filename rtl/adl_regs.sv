@@ -2,7 +2,8 @@ module adl_regs
   import adl_pkg::*;
 #(
     parameter adl_cfg_t Cfg = AdlBaseCfg,
-    localparam int unsigned MshrBusyW = $clog2(Cfg.MshrEntries + 1)
+    localparam int unsigned MshrBusyW = $clog2(Cfg.MshrEntries + 1),
+    localparam int unsigned StoreDropW = $clog2(Cfg.StoreBufferEntries + 1)
 ) (
     input logic clk_i,
     // the assertions read the reset in their disable condition
@@ -29,7 +30,7 @@ module adl_regs
     input logic       [AbortCodeWidth-1:0] abort_code_i,
     input logic       [ LineAddrWidth-1:0] conflict_line_i,
     input logic                            fill_error_event_i,
-    input logic                            store_drop_event_i,
+    input logic       [    StoreDropW-1:0] store_drops_i,
     input logic                            ld_accept_i,
     input logic                            st_accept_i,
     input logic       [       NumWays-1:0] data_enables_i,
@@ -66,7 +67,8 @@ module adl_regs
   localparam int unsigned CntMshrBusy = 14;
   localparam int unsigned CntCycles = 15;
   localparam int unsigned NumCounters = 16;
-  localparam int unsigned IncW = MshrBusyW > 4 ? MshrBusyW : 4;
+  localparam int unsigned EventW = MshrBusyW > StoreDropW ? MshrBusyW : StoreDropW;
+  localparam int unsigned IncW = EventW > 4 ? EventW : 4;
   localparam logic [WordW-1:0] RegLastCounter = RegFirstCounter + WordW'(NumCounters - 1);
 
   if (LineHiW == 0 || LineHiW > ApbDataWidth) begin : gen_line_check
@@ -210,16 +212,16 @@ module adl_regs
     for (int unsigned c = CntAbortFirst; c <= CntAbortLast; c++) begin
       count_inc[c] = IncW'(abort_event_i && abort_cause_i == adl_cause_e'(c + 1));
     end
-    count_inc[CntCommits]                 = IncW'(commit_event_i);
-    count_inc[CntLoads]                   = IncW'(ld_accept_q);
-    count_inc[CntStores]                  = IncW'(st_accept_q);
-    count_inc[CntDataEnables]             = IncW'($countones(data_enables_q));
-    count_inc[CntTagEnables]              = IncW'($countones(tag_enables_q));
-    count_inc[CntGatedCycles]             = IncW'(gate_en_i);
-    count_inc[CntStoreDrops]              = IncW'(store_drop_event_i);
-    count_inc[CntFillErrors]              = IncW'(fill_error_event_i);
-    count_inc[CntMshrBusy][MshrBusyW-1:0] = mshr_busy_q;
-    count_inc[CntCycles]                  = IncW'(1);
+    count_inc[CntCommits]                    = IncW'(commit_event_i);
+    count_inc[CntLoads]                      = IncW'(ld_accept_q);
+    count_inc[CntStores]                     = IncW'(st_accept_q);
+    count_inc[CntDataEnables]                = IncW'($countones(data_enables_q));
+    count_inc[CntTagEnables]                 = IncW'($countones(tag_enables_q));
+    count_inc[CntGatedCycles]                = IncW'(gate_en_i);
+    count_inc[CntStoreDrops][StoreDropW-1:0] = store_drops_i;
+    count_inc[CntFillErrors]                 = IncW'(fill_error_event_i);
+    count_inc[CntMshrBusy][MshrBusyW-1:0]    = mshr_busy_q;
+    count_inc[CntCycles]                     = IncW'(1);
   end
 
   // a clear in the cycle of an event wins
@@ -293,6 +295,10 @@ module adl_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> phase_q && read_word_q == word &&
       read_q == (!pwrite_i && mapped) && slverr_q == slverr)
   else $error("apb decode of the access phase does not match its address");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   store_drops_i <= StoreDropW'(Cfg.StoreBufferEntries))
+  else $error("more store drops than store-buffer entries");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_counters |=> count_q == '0)
   else $error("counters not cleared");

@@ -99,6 +99,7 @@ module fv_busy
   logic tx_busy_o;
   logic ld_accept_o;
   logic st_accept_o;
+  logic [$clog2(AdlBaseCfg.StoreBufferEntries + 1)-1:0] store_drops_o;
 
   // set-indexed reads of adl_tag
   logic            [SetWidth-1:0] ld_state_set_o;

@@ -130,7 +130,6 @@ module fv_miss
   logic                                   sig_insert_valid;
   logic          [     LineAddrWidth-1:0] sig_insert_line;
   logic                                   fill_error_event;
-  logic                                   store_drop_event;
   logic          [         MshrBusyW-1:0] mshr_busy;
   logic                                   dr_clean_busy;
   logic                                   dr_clean_ready;
@@ -244,7 +243,6 @@ module fv_miss
       .sig_insert_valid_o  (sig_insert_valid),
       .sig_insert_line_o   (sig_insert_line),
       .fill_error_event_o  (fill_error_event),
-      .store_drop_event_o  (store_drop_event),
       .mshr_busy_o         (mshr_busy)
   );
 

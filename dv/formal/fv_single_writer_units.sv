@@ -185,7 +185,6 @@ module fv_single_writer_units
   logic                                       sig_insert_valid;
   logic            [LineAddrWidth-1:0]        sig_insert_line;
   logic                                       fill_error_event;
-  logic                                       store_drop_event;
   logic            [    MshrBusyW-1:0]        mshr_busy;
 
   logic                                       snp_s2_valid;
@@ -372,7 +371,6 @@ module fv_single_writer_units
       .sig_insert_valid_o  (sig_insert_valid),
       .sig_insert_line_o   (sig_insert_line),
       .fill_error_event_o  (fill_error_event),
-      .store_drop_event_o  (store_drop_event),
       .mshr_busy_o         (mshr_busy)
   );
 

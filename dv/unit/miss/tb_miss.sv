@@ -152,7 +152,6 @@ module tb_miss_bench
   logic                                                   sig_insert_valid;
   line_t                                                  sig_insert_line;
   logic                                                   fill_error_event;
-  logic                                                   store_drop_event;
 
   // grant and ready randomisation, decided one edge ahead
   logic                                                   tag_rd_free;
@@ -268,7 +267,6 @@ module tb_miss_bench
       .sig_insert_valid_o  (sig_insert_valid),
       .sig_insert_line_o   (sig_insert_line),
       .fill_error_event_o  (fill_error_event),
-      .store_drop_event_o  (store_drop_event),
       .mshr_busy_o         (mshr_busy)
   );
 
@@ -1002,7 +1000,6 @@ module tb_miss_bench
     load_t info;
     data_t line_value;
     logic [DwBits-1:0] expect_data;
-    bit had_store;
     bit had_tx_store;
     int slot;
     if (fill_rsp_valid && fill_rsp_ready) begin
@@ -1069,11 +1066,9 @@ module tb_miss_bench
     if (mshr_done_valid) begin
       if (mshr_done_error != hn_id_error[mshr_done_id]) fail("mshr_done error flag");
       if (fill_error_event != mshr_done_error) fail("fill_error_event");
-      had_store    = 1'b0;
       had_tx_store = 1'b0;
       for (int i = store_buffer.size() - 1; i >= 0; i--) begin
         if (store_buffer[i].waiting && (store_buffer[i].id == int'(mshr_done_id))) begin
-          had_store = 1'b1;
           had_tx_store |= store_buffer[i].tx;
           if (mshr_done_error) begin
             store_buffer.delete(i);
@@ -1083,9 +1078,8 @@ module tb_miss_bench
           end
         end
       end
-      if (store_drop_event != (mshr_done_error && had_store)) fail("store_drop_event");
       if (mshr_done_error && had_tx_store) expect_error_abort = 1'b1;
-    end else if (fill_error_event || store_drop_event) begin
+    end else if (fill_error_event) begin
       fail("event without mshr_done");
     end
 

@@ -9,6 +9,7 @@ module tb_pipe;
   localparam int unsigned LoadIds = 2 ** LoadIdWidth;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned CleanSlots = 4;
+  localparam int unsigned StoreDropW = $clog2(Cfg.StoreBufferEntries + 1);
   // a load hit that nothing but drains contends with is answered within five
   // cycles of its first C1 cycle (Microarchitecture, section Load pipeline)
   localparam int unsigned LoadBound = 5;
@@ -170,6 +171,7 @@ module tb_pipe;
   logic                                                  tx_busy;
   logic                                                  ld_accept;
   logic                                                  st_accept;
+  logic            [        StoreDropW-1:0]              store_drops;
 
   adl_pipe #(
       .Cfg        (Cfg),
@@ -276,7 +278,8 @@ module tb_pipe;
       .sb_empty_o          (sb_empty),
       .tx_busy_o           (tx_busy),
       .ld_accept_o         (ld_accept),
-      .st_accept_o         (st_accept)
+      .st_accept_o         (st_accept),
+      .store_drops_o       (store_drops)
   );
 
   // error reporting
@@ -719,6 +722,9 @@ module tb_pipe;
   int n_clean_dropped;
   int n_busy_cancel;
   int n_busy_cancel_plain;
+  int n_error_dones;
+  int n_drops;
+  int n_drop_pulses;
   longint last_clean_ack;
   int last_dr_miss_id;
   longint unsigned last_shared_free;
@@ -801,6 +807,9 @@ module tb_pipe;
     n_clean_dropped = 0;
     n_busy_cancel = 0;
     n_busy_cancel_plain = 0;
+    n_error_dones = 0;
+    n_drops = 0;
+    n_drop_pulses = 0;
     last_clean_ack = -1;
     first_dr_tag = -1;
     drain_writes.delete();
@@ -1179,6 +1188,7 @@ module tb_pipe;
       end
       if (mshr_done_valid) begin
         if (!mshr_used[mshr_done_id]) fail("completion of an MSHR that is not allocated");
+        if (mshr_done_error) n_error_dones++;
         mshr_held[mshr_done_id] = 1'b1;
         mshr_ack_delay[mshr_done_id] = $urandom_range(ack_delay_max, ack_delay_min);
         void'(done_queue.pop_front());
@@ -1215,9 +1225,13 @@ module tb_pipe;
   // accepted and stays bound until its row is written, it is dropped, or a later D1
   // pass of it ends without an accepted miss. joined[][] keeps, per MSHR, the entries
   // that must land before an E grant may be acknowledged.
+  // The entries that an errored completion drops are counted in the next cycle, an
+  // entry dropped in the cycle of an abort included, and entries freed by an earlier
+  // abort no longer wait.
   bit tb_bound[Cfg.StoreBufferEntries];
   bit tb_waiting[Cfg.StoreBufferEntries];
   int tb_mshr[Cfg.StoreBufferEntries];
+  int tb_drops;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1226,15 +1240,18 @@ module tb_pipe;
         tb_waiting[e] = 1'b0;
         for (int m = 0; m < MshrCount; m++) joined[m][e] = 1'b0;
       end
+      tb_drops = 0;
     end else begin
       int e1;
       e1 = int'(dut.u_drain.d1_entry_q);
+      tb_drops = 0;
       if (mshr_done_valid) begin
         for (int e = 0; e < Cfg.StoreBufferEntries; e++) begin
           if (tb_waiting[e] && tb_mshr[e] == int'(mshr_done_id)) begin
             tb_waiting[e] = 1'b0;
             if (mshr_done_error) begin
               tb_bound[e] = 1'b0;
+              tb_drops++;
               for (int m = 0; m < MshrCount; m++) joined[m][e] = 1'b0;
             end
           end
@@ -1248,6 +1265,7 @@ module tb_pipe;
           joined[dr_miss_id][e1] = 1'b1;
           if (mshr_done_valid && mshr_done_id == dr_miss_id && mshr_done_error) begin
             tb_bound[e1] = 1'b0;
+            tb_drops++;
             for (int m = 0; m < MshrCount; m++) joined[m][e1] = 1'b0;
           end
         end else begin
@@ -1279,6 +1297,14 @@ module tb_pipe;
       end
       if (sb_mshr_wait !== expected_wait) begin
         fail($sformatf("sb_mshr_wait %b, bound entries give %b", sb_mshr_wait, expected_wait));
+      end
+      if (store_drops !== StoreDropW'(tb_drops)) begin
+        fail($sformatf("store_drops %0d, %0d entries dropped by a fill error", store_drops,
+                       tb_drops));
+      end
+      if (store_drops != '0) begin
+        n_drops += int'(store_drops);
+        n_drop_pulses++;
       end
     end
   end
@@ -2041,6 +2067,77 @@ module tb_pipe;
     load(dw_of(line, 0), 8'hff);
     end_test(200);
     if (l2_line(line) !== l2_before) fail("L2 image changed");
+    expect_drops(1, 1, "one entry");
+  endtask
+
+  // an errored fill drops every entry waiting on it, counted once each in one pulse
+  task automatic expect_drops(input int entries, input int pulses, input string what);
+    if (n_drops != entries || n_drop_pulses != pulses) begin
+      fail($sformatf("%s: %0d dropped entries counted in %0d pulses, expected %0d in %0d", what,
+                     n_drops, n_drop_pulses, entries, pulses));
+    end
+  endtask
+
+  task automatic forget_store(input dw_addr_t addr);
+    for (int b = 0; b < DwBytes; b++) ref_mem.delete(64'({addr, 3'(b)}));
+  endtask
+
+  task automatic test_fill_error_entries();
+    line_t line;
+    start_test("one fill error drops several entries");
+    miss_latency_min = 40;
+    miss_latency_max = 40;
+
+    // two to four rows of one line, an entry each
+    for (int rows = 2; rows <= RowsPerLine; rows++) begin
+      line = make_line(40 + rows, 34);
+      clear_counters();
+      error_next_fill = 1'b1;
+      for (int r = 0; r < rows; r++) store(dw_of(line, 2 * r), 8'hff, 64'h7700 + 64'(r));
+      drain_all(300);
+      steps(2);
+      if (n_dr_miss != rows) begin
+        fail($sformatf("%0d of %0d entries waited for the fill", n_dr_miss, rows));
+      end
+      if (n_error_dones != 1) fail($sformatf("%0d errored completions", n_error_dones));
+      if (n_dr_write != 0) fail("a dropped entry was written");
+      expect_drops(rows, 1, $sformatf("%0d rows", rows));
+      for (int r = 0; r < rows; r++) forget_store(dw_of(line, 2 * r));
+      load(dw_of(line, 0), 8'hff);
+      wait_loads(200);
+    end
+
+    // three stores merged into one entry count once
+    line = make_line(45, 34);
+    clear_counters();
+    error_next_fill = 1'b1;
+    store(dw_of(line, 0), 8'h0f, 64'h1111_1111_1111_1111);
+    store(dw_of(line, 0), 8'hf1, 64'h2222_2222_2222_2222);
+    store(dw_of(line, 1), 8'hff, 64'h3333_3333_3333_3333);
+    drain_all(300);
+    steps(2);
+    if (n_dr_miss != 1) fail($sformatf("merged stores took %0d drain misses", n_dr_miss));
+    expect_drops(1, 1, "merged entry");
+    forget_store(dw_of(line, 0));
+    forget_store(dw_of(line, 1));
+
+    // entries that an abort removed before the errored fill are not counted
+    line = make_line(46, 34);
+    clear_counters();
+    error_next_fill = 1'b1;
+    tx_active = 1'b1;
+    store(dw_of(line, 2), 8'hff, 64'h4444);
+    store(dw_of(line, 6), 8'hff, 64'h5555);
+    drain_req = 1'b1;
+    for (int i = 0; i < 30 && n_dr_miss < 2; i++) step();
+    drain_req = 1'b0;
+    if (n_dr_miss != 2 || n_error_dones != 0) fail("setup: the entries did not wait for the fill");
+    tx_abort_now(1'b0);
+    for (int i = 0; i < 100 && n_error_dones == 0; i++) step();
+    steps(2);
+    if (n_error_dones != 1) fail("the errored fill did not complete after the abort");
+    expect_drops(0, 0, "entries removed by an abort");
+    end_test(200);
   endtask
 
   task automatic test_abort();
@@ -2999,6 +3096,7 @@ module tb_pipe;
     test_random(random_cycles, 1'b0);
     test_random(random_cycles, 1'b1);
     test_random_tx(random_cycles);
+    test_fill_error_entries();
     if (errors != 0) $fatal(1, "tb_pipe failed with %0d errors", errors);
     $display("TEST PASSED: tb_pipe");
     $finish;

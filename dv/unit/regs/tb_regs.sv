@@ -10,6 +10,9 @@ module tb_regs;
   localparam int NumCounters = 16;
   localparam int CyclesIndex = 23;
   localparam int MshrBusyW = $clog2(Cfg.MshrEntries + 1);
+  localparam int StoreDropW = $clog2(Cfg.StoreBufferEntries + 1);
+  localparam int StoreDropsIndex = 20;
+  localparam int StoreDropsCounter = StoreDropsIndex - 8;
   localparam int FirstCounterOffset = 'h020;
 
   // register map as specified, access 0 read-only, 1 read-write, 2 write-one-to-clear
@@ -148,7 +151,7 @@ module tb_regs;
   logic       [AbortCodeWidth-1:0] abort_code;
   logic       [ LineAddrWidth-1:0] conflict_line;
   logic                            fill_error_event;
-  logic                            store_drop_event;
+  logic       [    StoreDropW-1:0] store_drops;
   logic                            ld_accept;
   logic                            st_accept;
   logic       [       NumWays-1:0] data_enables;
@@ -177,7 +180,7 @@ module tb_regs;
       .abort_code_i      (abort_code),
       .conflict_line_i   (conflict_line),
       .fill_error_event_i(fill_error_event),
-      .store_drop_event_i(store_drop_event),
+      .store_drops_i     (store_drops),
       .ld_accept_i       (ld_accept),
       .st_accept_i       (st_accept),
       .data_enables_i    (data_enables),
@@ -207,6 +210,7 @@ module tb_regs;
   logic [DepthWidth-1:0] directed_depth = '0;
   int density = 50;
   int busy_level = 0;
+  int directed_drops = 0;
 
   always @(posedge clk) begin
     if (events_on) begin
@@ -216,7 +220,8 @@ module tb_regs;
       abort_code <= 8'($urandom);
       conflict_line <= {6'($urandom), 32'($urandom)};
       fill_error_event <= ($urandom % 100) < density / 4;
-      store_drop_event <= ($urandom % 100) < density;
+      store_drops <= ($urandom % 100) < density ?
+          StoreDropW'($urandom_range(Cfg.StoreBufferEntries)) : '0;
       ld_accept <= ($urandom % 100) < density;
       st_accept <= ($urandom % 100) < density;
       data_enables <= ($urandom % 100) < density ? 8'($urandom) : 8'h00;
@@ -232,7 +237,7 @@ module tb_regs;
       abort_code       <= directed_code;
       conflict_line    <= directed_line;
       fill_error_event <= fill_error_pulse;
-      store_drop_event <= 1'b0;
+      store_drops      <= StoreDropW'(directed_drops);
       ld_accept        <= 1'b0;
       st_accept        <= 1'b0;
       data_enables     <= '0;
@@ -251,6 +256,7 @@ module tb_regs;
   logic            [ 7:0] model_code;
   logic            [37:0] model_line;
   bit                     force_pending = 1'b0;
+  int                     drops_at_clear = 0;
   int                     force_index;
   longint unsigned        force_value;
 
@@ -291,7 +297,7 @@ module tb_regs;
       inc[9]  = 64'(popcount(32'(late_data_enables)));
       inc[10] = 64'(popcount(32'(late_tag_enables)));
       inc[11] = 64'(gate_en);
-      inc[12] = 64'(store_drop_event);
+      inc[12] = 64'(store_drops);
       inc[13] = 64'(fill_error_event);
       inc[14] = 64'(late_mshr_busy);
       inc[15] = 1;
@@ -302,6 +308,7 @@ module tb_regs;
       late_mshr_busy    = mshr_busy;
       if (force_pending) model_count[force_index] = force_value;
       if (apb_write_done && paddr == 12'h00C && pwdata[0]) begin
+        if (store_drops != '0) drops_at_clear++;
         foreach (model_count[i]) model_count[i] = 0;
       end else begin
         foreach (model_count[i]) begin
@@ -539,6 +546,15 @@ module tb_regs;
     event_bit = 1'b1;
     idle(cycles);
     event_bit = 1'b0;
+    idle(2);
+  endtask
+
+  // a store-drop count of one cycle, driven from the next rising edge
+  task automatic drop_pulse(input int count);
+    @(negedge clk);
+    directed_drops = count;
+    @(negedge clk);
+    directed_drops = 0;
     idle(2);
   endtask
 
@@ -990,6 +1006,61 @@ module tb_regs;
     write_expect(12'(hdr_offset[4]), 32'h1, 1'b0, "FILL_ERROR clear");
     apb(1'b0, 12'(hdr_offset[4]), 32'h0, rdata, err, expected);
     if (rdata !== 32'h0) fail("FILL_ERROR not cleared");
+
+    // STORE_DROPS adds the entries of each pulse, saturates and loses to a clear
+    begin
+      logic [31:0] first, second;
+      int total;
+      apb(1'b0, 12'(hdr_offset[StoreDropsIndex]), 32'h0, first, err, expected);
+      total = 0;
+      for (int count = 2; count <= Cfg.StoreBufferEntries; count++) begin
+        drop_pulse(count);
+        total += count;
+        read_check(12'(hdr_offset[StoreDropsIndex]),
+                   $sformatf("STORE_DROPS after %0d entries", count));
+      end
+      apb(1'b0, 12'(hdr_offset[StoreDropsIndex]), 32'h0, second, err, expected);
+      if (second - first != 32'(total)) begin
+        fail($sformatf("STORE_DROPS advanced %0d, expected %0d", second - first, total));
+      end
+
+      preload_counter(StoreDropsCounter, 64'(CounterMax) - 64'(Cfg.StoreBufferEntries + 1));
+      drop_pulse(Cfg.StoreBufferEntries);
+      read_check(12'(hdr_offset[StoreDropsIndex]), "STORE_DROPS one below the top");
+      apb(1'b0, 12'(hdr_offset[StoreDropsIndex]), 32'h0, second, err, expected);
+      if (second !== CounterMax - 32'd1) begin
+        fail($sformatf("STORE_DROPS at 0x%08h below the top", second));
+      end
+      drop_pulse(2);
+      read_check(12'(hdr_offset[StoreDropsIndex]), "STORE_DROPS saturated by two entries");
+      apb(1'b0, 12'(hdr_offset[StoreDropsIndex]), 32'h0, second, err, expected);
+      if (second !== CounterMax) fail($sformatf("STORE_DROPS at 0x%08h, not saturated", second));
+      write_expect(12'(hdr_offset[3]), 32'h1, 1'b0, "clear before a preload");
+      preload_counter(StoreDropsCounter, 64'(CounterMax) - 64'(Cfg.StoreBufferEntries));
+      drop_pulse(Cfg.StoreBufferEntries);
+      read_check(12'(hdr_offset[StoreDropsIndex]), "STORE_DROPS reaching the top");
+
+      // the count of the clear cycle is lost, the count of the next cycle is kept
+      drops_at_clear = 0;
+      fork
+        write_expect(12'(hdr_offset[3]), 32'h1, 1'b0, "clear with store drops");
+        begin
+          @(negedge clk);
+          directed_drops = Cfg.StoreBufferEntries;
+          @(negedge clk);
+          directed_drops = 3;
+          @(negedge clk);
+          directed_drops = 0;
+        end
+      join
+      idle(2);
+      if (drops_at_clear != 1) fail("setup: no store drops in the cycle of the clear");
+      read_check(12'(hdr_offset[StoreDropsIndex]), "STORE_DROPS after a clear with drops");
+      apb(1'b0, 12'(hdr_offset[StoreDropsIndex]), 32'h0, second, err, expected);
+      if (second !== 32'd3) begin
+        fail($sformatf("STORE_DROPS read %0d after the clear, expected 3", second));
+      end
+    end
 
     // saturation of every counter
     events_on = 1'b1;
