@@ -1255,10 +1255,10 @@ read-only.
      - RW
      - 0
      - [0] ``CLEAR_COUNTERS``. Writing 1 clears all counters. Reads 0.
-       ``LOADS``, ``STORES``, ``DATA_ENABLES``, ``TAG_ENABLES`` and
-       ``MSHR_BUSY`` count an event one cycle after it, so the clear drops
-       the events of the cycle before its write and keeps those of its own
-       cycle.
+       ``LOADS``, ``STORES``, ``DATA_ENABLES``, ``TAG_ENABLES``,
+       ``MSHR_BUSY`` and ``STORE_DROPS`` count an event one cycle after it,
+       so the clear drops the events of the cycle before its write and keeps
+       those of its own cycle.
    * - 0x010
      - ``FILL_ERROR``
      - RW1C

@@ -550,9 +550,13 @@ Every event below is counted in the cycle in which it is high.
      - miss to regs
      - number of allocated MSHRs, from the MSHR valid flops, registered in
        adl_regs before it is counted
-   * - ``fill_error_event``, ``store_drop_event``
+   * - ``fill_error_event``
      - miss to regs
-     - an errored fill frees its MSHR; a store bound to it is dropped
+     - an errored fill frees its MSHR
+   * - ``store_drops``
+     - pipe to regs
+     - number of store-buffer entries that an errored fill freed in the
+       cycle before, from a flop in the store buffer
    * - ``ld_accept``, ``st_accept``
      - pipe to regs
      - a load or a store is accepted at the core port, registered in
