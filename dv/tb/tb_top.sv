@@ -414,9 +414,10 @@ module tb_top
                      u_home.abort_lines_checked, u_home.abort_lines_probed));
       if (tb_model_pkg::tx_state != CoreIdle) info($sformatf("transaction %0d still open at the end", tb_model_pkg::tx_id));
     end
-    judge_targets();
-    verdict_printed = 1'b1;
-    $display("TEST PASSED: %s", test_name);
+    if (judge_targets()) begin
+      verdict_printed = 1'b1;
+      $display("TEST PASSED: %s", test_name);
+    end
     $finish;
   endtask
 
@@ -462,9 +463,10 @@ module tb_top
     if (!met) targets_missed.push_back(name);
   endfunction
 
-  // a name in +targets that was never measured fails the run as well, so a misspelt name cannot
-  // leave its target unjudged
-  function automatic void judge_targets();
+  // A name in +targets that was never measured fails the run as well, so a misspelt name cannot
+  // leave its target unjudged. A missed target fails the test through $finish rather than
+  // $fatal, because the run has passed every check and its coverage data is still wanted.
+  function automatic bit judge_targets();
     string names[$];
     string missed;
     void'(named_targets(names));
@@ -473,10 +475,12 @@ module tb_top
         fail($sformatf("target %s named in +targets was not measured", names[i]));
       end
     end
-    if (targets_missed.size() == 0) return;
+    if (targets_missed.size() == 0) return 1'b1;
     missed = targets_missed[0];
     for (int i = 1; i < targets_missed.size(); i++) missed = {missed, " ", targets_missed[i]};
-    fail($sformatf("target missed: %s", missed));
+    verdict_printed = 1'b1;
+    $display("TEST FAILED: %s: target missed: %s", test_name, missed);
+    return 1'b0;
   endfunction
 
   // Every test is an initial block of its own, registered with ADL_TEST and started when its
