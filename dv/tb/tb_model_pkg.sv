@@ -59,6 +59,8 @@ package tb_model_pkg;
     bit              req_tx;
     longint unsigned accepted;
     int unsigned     txn;
+    bit              judged;
+    string           footprint;
   } snoop_note_t;
 
   // golden memory in coherence order
@@ -94,6 +96,8 @@ package tb_model_pkg;
   tx_store_t       tx_stores[addr_t][$];
   bit              tx_store_lines[line_t];
   longint unsigned tx_read_lines[line_t];
+  longint unsigned tx_written_lines[line_t];
+  bit              tx_error_lines[line_t];
   bit              tx_touched[line_t];
   tx_load_t        tx_loads[$];
   tx_record_t      tx_log[int unsigned];
@@ -413,6 +417,7 @@ package tb_model_pkg;
   // FENCE answered: every older store is in the cache in M, so it is ordered now
   function automatic void dut_fence(longint unsigned fence_seq);
     int last;
+    if (tx_state == CoreActive) tx_fence_lines(fence_seq);
     foreach (pending[address]) begin
       last = -1;
       foreach (pending[address][i]) begin
@@ -476,6 +481,7 @@ package tb_model_pkg;
   endfunction
 
   function automatic void fill_error_sent(line_t line);
+    if (tx_state != CoreIdle) tx_error_lines[line] = 1'b1;
     /*verilator unroll_disable*/
     for (int id = 0; id < NumLoadIds; id++) begin
       if (loads[id].valid && line_of_dw(loads[id].dw) == line) loads[id].may_error = 1'b1;
@@ -585,6 +591,8 @@ package tb_model_pkg;
     tx_stores.delete();
     tx_store_lines.delete();
     tx_read_lines.delete();
+    tx_written_lines.delete();
+    tx_error_lines.delete();
     tx_touched.delete();
     tx_loads.delete();
   endfunction
@@ -598,6 +606,7 @@ package tb_model_pkg;
     tx_depth = 1;
     tx_active_since = cycle;
     tx_fills_at_begin = fills_seen;
+    foreach (error_window[l]) if (error_window[l] > 0) tx_error_lines[l] = 1'b1;
     tx_last = txn;
     tx_begun++;
     tx_log[txn] = '{id: txn, outcome: TxRunning, cause: CauseNone, code: '0, reported: 1'b0, report_rise: 0,
@@ -708,6 +717,23 @@ package tb_model_pkg;
     tx_clear();
   endfunction
 
+  // A FENCE answered in ACTIVE has seen every older transactional store written into its line,
+  // so those lines are in the write set from its response on. A line with a fill error in the
+  // transaction is left out, because the error may have dropped its store.
+  function automatic void tx_fence_lines(longint unsigned fence_seq);
+    line_t line;
+    foreach (tx_stores[address]) begin
+      line = line_of(address);
+      if (tx_written_lines.exists(line) || tx_error_lines.exists(line)) continue;
+      foreach (tx_stores[address][i]) begin
+        if (tx_stores[address][i].seq < fence_seq) begin
+          tx_written_lines[line] = cycle;
+          break;
+        end
+      end
+    end
+  endfunction
+
   // Data of the running transaction may leave only once its outermost commit has started.
   function automatic void tx_leak_check(line_t line, line_data_t data, string what);
     addr_t address;
@@ -731,19 +757,20 @@ package tb_model_pkg;
     end
   endfunction
 
-  // snoops to the core: a SNP_INVAL of a line the running transaction has read must abort it
+  // snoops to the core, watched while a transaction runs
   function automatic int unsigned snoop_sent(line_t line, adl_snp_op_e op, bit req_tx, longint unsigned accepted);
     snoop_note_t note;
     snoop_serial++;
     note = '{index: snoop_serial, line: line, op: op, req_tx: req_tx, accepted: accepted,
-             txn: (tx_state == CoreActive) ? tx_id : 0};
+             txn: (tx_state == CoreActive) ? tx_id : 0, judged: 1'b0, footprint: ""};
     recent_snoops.push_back(note);
     if (note.txn != 0 && tx_commit_waiting) snoops_in_commit++;
     if (recent_snoops.size() > 32) void'(recent_snoops.pop_front());
-    if (note.txn != 0 && op == SnpInval) snoop_watch.push_back(note);
+    if (note.txn != 0) snoop_watch.push_back(note);
     return snoop_serial;
   endfunction
 
+  // SNP_RSP latency of conflicting snoops
   function automatic void snoop_answered(int unsigned index, int unsigned latency);
     if (!conflict_snoop.exists(index)) return;
     conflict_snoop.delete(index);
@@ -751,39 +778,91 @@ package tb_model_pkg;
     if (latency > conflict_rsp_max) conflict_rsp_max = latency;
   endfunction
 
-  // Called every cycle after the core port was sampled. A watched snoop counts once its
-  // acceptance cycle has passed: the line was read by an answered load before it, and no
-  // outermost commit had been accepted before it.
+  function automatic string snoop_text(snoop_note_t note);
+    string op;
+    op = (note.op == SnpInval) ? "SNP_INVAL" : "SNP_SHARED";
+    return $sformatf("%s with req_tx %0d of line 0x%h, accepted in cycle %0d", op, note.req_tx, note.line,
+                     note.accepted);
+  endfunction
+
+  // Why the line of a snoop is in the footprint when the snoop is accepted, as far as the port
+  // shows it, or an empty string. A load answered in the acceptance cycle took its value before
+  // the snoop could change the line, so it counts as a read.
+  function automatic string snoop_footprint(snoop_note_t note);
+    if (note.op == SnpInval && tx_read_lines.exists(note.line) && tx_read_lines[note.line] <= note.accepted) begin
+      return $sformatf("read by a load answered in cycle %0d", tx_read_lines[note.line]);
+    end
+    if (tx_written_lines.exists(note.line) && tx_written_lines[note.line] <= note.accepted) begin
+      return $sformatf("written by a store placed before a FENCE answered in cycle %0d", tx_written_lines[note.line]);
+    end
+    return "";
+  endfunction
+
+  // Called every cycle after the core port was sampled. A conflicting snoop accepted 4 or more
+  // cycles before the StatusOk of the outermost commit is ordered before the commit, so the
+  // transaction must abort, with its report at most 4 cycles after the acceptance. A snoop
+  // accepted later meets the commit cycles and is not a conflict. The verdict stays in the note
+  // until the transaction has ended, because the SNP_RSP can come before either end.
   function automatic void check_conflicts();
     int unsigned txn;
+    snoop_note_t note;
     for (int i = snoop_watch.size() - 1; i >= 0; i--) begin
-      if (cycle < snoop_watch[i].accepted) continue;
-      txn = snoop_watch[i].txn;
-      if (!conflict_snoop.exists(snoop_watch[i].index)) begin
-        if (txn != tx_id || tx_state != CoreActive || !tx_read_lines.exists(snoop_watch[i].line) ||
-            tx_read_lines[snoop_watch[i].line] >= snoop_watch[i].accepted ||
-            (tx_commit_waiting && tx_commit_accepted < snoop_watch[i].accepted)) begin
+      note = snoop_watch[i];
+      if (cycle < note.accepted) continue;
+      txn = note.txn;
+
+      // footprint at acceptance, judged once while the transaction still runs
+      if (!note.judged) begin
+        if (txn != tx_id || tx_state != CoreActive || tx_log[txn].outcome != TxRunning) begin
           snoop_watch.delete(i);
           continue;
         end
-        conflict_snoop[snoop_watch[i].index] = 1'b1;
-        conflicts_checked++;
-      end
-      if (tx_log[txn].outcome == TxCommitted) begin
-        fail($sformatf("transaction %0d committed after a SNP_INVAL of line 0x%h it had read (accepted in cycle %0d)",
-                       txn, snoop_watch[i].line, snoop_watch[i].accepted));
-      end
-      if (tx_log[txn].outcome == TxLostAtReset || (tx_log[txn].outcome == TxAborted && !tx_log[txn].reported)) begin
-        snoop_watch.delete(i);
-      end else if (tx_log[txn].report_rise != 0) begin
-        if (tx_log[txn].report_rise > snoop_watch[i].accepted &&
-            int'(tx_log[txn].report_rise - snoop_watch[i].accepted) > int'(conflict_abort_max)) begin
-          conflict_abort_max = int'(tx_log[txn].report_rise - snoop_watch[i].accepted);
+        note.footprint = snoop_footprint(note);
+        if (note.footprint == "") begin
+          snoop_watch.delete(i);
+          continue;
         end
+        note.judged = 1'b1;
+        snoop_watch[i] = note;
+        conflict_snoop[note.index] = 1'b1;
+      end
+
+      // end of the transaction
+      case (tx_log[txn].outcome)
+        TxCommitted: begin
+          if (tx_log[txn].ended >= note.accepted + 4) begin
+            fail($sformatf({"transaction %0d committed in cycle %0d (COMMIT accepted in cycle %0d) after %s, which",
+                            " conflicted because the line was %s"}, txn, tx_log[txn].ended, tx_commit_accepted,
+                           snoop_text(note), note.footprint));
+          end
+          conflict_snoop.delete(note.index);
+          snoop_watch.delete(i);
+          continue;
+        end
+        TxLostAtReset: begin
+          snoop_watch.delete(i);
+          continue;
+        end
+        TxAborted: begin
+          if (!tx_log[txn].reported) begin
+            snoop_watch.delete(i);
+            continue;
+          end
+        end
+        default: ;
+      endcase
+
+      // abort report within 4 cycles
+      if (tx_log[txn].report_rise != 0) begin
+        if (tx_log[txn].report_rise > note.accepted &&
+            int'(tx_log[txn].report_rise - note.accepted) > int'(conflict_abort_max)) begin
+          conflict_abort_max = int'(tx_log[txn].report_rise - note.accepted);
+        end
+        conflicts_checked++;
         snoop_watch.delete(i);
-      end else if (cycle >= snoop_watch[i].accepted + 4) begin
-        fail($sformatf("SNP_INVAL of line 0x%h, read by transaction %0d, accepted in cycle %0d raised no abort report within 4 cycles",
-                       snoop_watch[i].line, txn, snoop_watch[i].accepted));
+      end else if (cycle >= note.accepted + 4) begin
+        fail($sformatf("%s raised no abort report within 4 cycles, although transaction %0d had the line %s",
+                       snoop_text(note), txn, note.footprint));
       end
     end
   endfunction
