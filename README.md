@@ -81,10 +81,12 @@ make test
 
 `make test` runs the unit testbenches and every line of
 `dv/tests/tests.list` on the builds it names, and ends with a line
-`N passed, N failed`. `make test TESTS="name ..."` runs the named tests only,
-and `TB_ONLY=1` compiles only those tests into the top-level testbench.
-A test is added as described in the verification plan, section Running the
-tests.
+`N passed, N failed`. A test fails when a figure it measures misses its
+target. A line marked `known` belongs to a listed known issue, and its
+failure is counted on a line of its own and does not fail the run.
+`make test TESTS="name ..."` runs the named tests only, and `TB_ONLY=1`
+compiles only those tests into the top-level testbench. A test is added as
+described in the verification plan, section Running the tests.
 
 | Target | Content |
 | --- | --- |
@@ -148,13 +150,13 @@ excluded with their reasons.
 | Load-to-use on a hit | 3 cycles | 3 cycles | `make test` |
 | Hit throughput, in-place stream | 1 load + 1 store per cycle | 1.00 + 1.00 | `make test` |
 | Hit throughput, copy stream | 1 load + 1 store per cycle | 1.00 + 1.00 | `make test` |
-| Hit throughput, random stream | 1 load + 1 store per cycle | 1.00 + 0.84, missed | `make test` |
+| Hit throughput, random stream | 1 load + 1 store per cycle | 0.9998 + 0.84, missed | `make test` |
 | MSHRs busy, streaming misses, 40-cycle L2 | at least 7 | 7.70 | `make test` |
 | SNP_RSP after snoop acceptance | at most 8 cycles | checked on every snoop | `make test` |
 | Commit after drain, write sets of 1 to 64 lines | 2 cycles | 2 cycles | `make test` |
 | Conflicting snoop to abort report | at most 4 cycles | 3 cycles | `make test` |
 | Conflicting snoop to SNP_RSP | at most 8 cycles | 3 cycles | `make test` |
-| Data-macro enables per access, random transactional mix | at most 1.3 | 1.18 (tag enables 1.09) | `make test` |
+| SRAM macro enables per access, random transactional mix | at most 1.3 | 2.28 (data 1.18, tag 1.09), missed | `make test` |
 | Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.6% | `make test` |
 | Signature false positives, 1,000 snoops to unread lines after 208 R-line evictions | reported | 1.3% (estimate 1.24%) | `make test` |
 | Lines and branches covered, each build | at least 90% | 98.9% and 98.9% (adl-base), 99.1% and 99.2% (adl-sig) | `make coverage` |
@@ -250,13 +252,19 @@ values.
 
 ## Known issues
 
-- The random hit stream misses the hit throughput target: 1.00 loads and
-  0.84 stores per cycle against 1 + 1 (`make test`, `random_hit_stream`),
-  with the drain queue and one revision of its D0 rule (both measured at
-  0.84 stores). Each partial store holds a queue slot for a row read and a
+- The random hit stream misses the hit throughput target: 0.9998 loads and
+  0.84 stores per cycle against 1 + 1 (`make test`, `random_hit_stream`,
+  marked `known`), with the drain queue and one revision of its D0 rule
+  (both measured at 0.84 stores). Each partial store holds a queue slot for a row read and a
   row write on its way, a candidate that loses its way to the load or to a
   snoop or fill reservation keeps its slot, and the queue's room then holds
   the copy 1 read of D0. The in-order drain it replaces carried 0.74 + 0.86.
+- The random transactional mix takes 2.28 SRAM macro enables per access
+  against at most 1.3 (`make test`, `tx_power_mix` with
+  `+targets=sram_enables_per_access`, marked `known`): 1.18 data-macro and
+  1.09 tag-macro enables. Tag-first access reads a tag macro before the one
+  data way of a lookup, so a hit that reads its way costs two enables, and
+  only the row buffer saves the data enable.
 - Unit by unit the design misses 400 MHz before placement (`make synth`,
   figures above), after two attempts at the crossing budgets. The
   microarchitecture chapter, section Crossings, lists the paths that still
