@@ -160,36 +160,31 @@ excluded with their reasons.
 | Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.6% | `make test` |
 | Signature false positives, 1,000 snoops to unread lines after 208 R-line evictions | reported | 1.3% (estimate 1.24%) | `make test` |
 | Lines and branches covered, each build | at least 90% | 98.9% and 98.9% (adl-base), 99.1% and 99.2% (adl-sig) | `make coverage` |
-| Clock, both builds, before placement | 400 MHz | met by the whole design, missed unit by unit by 122.6 ps (adl-base) and 122.1 ps (adl-sig), see below | `make synth` |
+| Clock, both builds, before placement | 400 MHz | met by the whole design and unit by unit (+152.5 ps adl-base, +148.4 ps adl-sig), with 5 and 4 crossings short of their 300 ps budget, see below | `make synth` |
 | Clock, both builds, after layout | 400 MHz | not met, no top laid out; four adl-base blocks routed, see the known issues | `make pnr` |
 
-Synthesis (`make synth NUM_CORES=2`, before placement, data pins only, ideal
-clock), run on the RTL of this release before its last two changes, which
-rename the queue's choice signals and set the identification version. The
-flow reads the 2,500 ps period from the SDC. The same run checks that no
+Synthesis (`make synth NUM_CORES=3`, before placement, data pins only, ideal
+clock), run on the RTL as it stands. The flow reads the 2,500 ps period from the SDC. The same run checks that no
 output port is reached from an input port through logic alone (no path
 found in either build).
 
 | Build | Cells | Flops | Macros | Setup WNS, slow corner | Hold WNS, slow corner | Setup WNS, fast corner | Hold WNS, fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| adl-base | 131,592 | 14,842 | 10 | +269.7 ps | +35.3 ps | +1308.4 ps | +18.5 ps |
-| adl-sig | 143,803 | 16,896 | 10 | +239.6 ps | +35.3 ps | +1240.5 ps | +20.3 ps |
+| adl-base | 131,183 | 14,838 | 10 | +257.0 ps | +35.3 ps | +1340.2 ps | +19.5 ps |
+| adl-sig | 142,311 | 16,892 | 10 | +346.9 ps | +35.3 ps | +1344.1 ps | +14.5 ps |
 
 `make synth` also synthesizes the design unit by unit, prints cells and
 flops per unit, times the units together at the slow corner and prints the
 worst setup and hold path of every crossing between blocks, with the units
 each path runs through. It fails when a crossing keeps less than 300 ps of
 setup slack or any path misses the clock (Microarchitecture, section Port
-budgets). Unit by unit the design misses 400 MHz by 122.6 ps in adl-base
-and 122.1 ps in adl-sig (916.5 ps and 906.5 ps before the set-indexed state
-ports, 705.6 ps and 598.4 ps before the registered reservations and the
-registered fill, victim and snoop accesses), and 5 of 37 crossings in
-adl-base and 5 of 40 in adl-sig keep less than 300 ps of setup slack, so
-`make synth` fails. The worst path runs from the fill engine's tag-write
-flops through the drain queue's write readiness and choice to the load's
-grant and its pseudo-LRU touch in `adl_tag`. Hold slack is at least +35.3 ps
-in both builds. `adl_tag` is 38,871 cells in adl-base (50,381 before its
-compares shared the state read ports).
+budgets). Unit by unit the design meets 400 MHz with +152.5 ps in adl-base
+and +148.4 ps in adl-sig, but 5 of 36 crossings in adl-base and 4 of 39 in
+adl-sig keep less than 300 ps of setup slack, so `make synth` fails. The
+worst paths run from the fill engine's flops, the snoop's S2 way or the drain
+queue's slots through the queue's choice to the load's grant and its
+pseudo-LRU touch in `adl_tag`. Hold slack is at least +35.3 ps in both
+builds. `adl_tag` is 38,036 cells in adl-base.
 
 Both builds are above the 40,000 cells at which layout runs whole, so `make
 pnr` hardens seven units as blocks (`adl_tag`, `adl_pipe`, `adl_data` and
@@ -265,8 +260,10 @@ values.
   1.09 tag-macro enables. Tag-first access reads a tag macro before the one
   data way of a lookup, so a hit that reads its way costs two enables, and
   only the row buffer saves the data enable.
-- Unit by unit the design misses 400 MHz before placement (`make synth`,
-  figures above), after two attempts at the crossing budgets. The
+- `make synth` fails on the crossing budgets: unit by unit the design meets
+  400 MHz before placement, but 5 crossings in adl-base and 4 in adl-sig
+  keep less than the 300 ps of setup slack that layout as blocks needs
+  (figures above), after two attempts at the budgets. The
   microarchitecture chapter, section Crossings, lists the paths that still
   cross two unit boundaries in one cycle (the drain write report, the load
   touch, the copy 0 and copy 1 grants after the snoop lookup, the fill tag
