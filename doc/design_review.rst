@@ -308,11 +308,12 @@ A code review of the complete block, both builds, found the cases below.
        ways from flops a cycle ahead, the pipe and the data array compute the
        load and drain grants from the same signals, the urgency is a flop,
        and the victim choice, the victim invalidation and the fill tag write
-       leave their units from flops. Unit by unit 122.6 ps (adl-base) and
-       122.1 ps (adl-sig) are still missing, on a path from the fill engine's
-       tag-write flops through the drain queue's choice to the load's
-       pseudo-LRU touch, and 5 crossings per build keep less than 300 ps.
-       ``adl_tag`` is 38,871 cells. The miss is listed as a known issue.
+       leave their units from flops. Unit by unit the design meets 2,500 ps
+       with +152.5 ps (adl-base) and +148.4 ps (adl-sig), but 5 and 4
+       crossings keep less than 300 ps, on paths from the fill engine, the
+       snoop's S2 way and the queue's slots through the queue's choice to
+       the load's pseudo-LRU touch. ``adl_tag`` is 38,036 cells. The miss is
+       listed as a known issue.
      - built, target missed
      - ``make synth`` (crossing table). ``adl_tag`` as a block finished
        global routing with no overflow at 40% utilization, its detailed
