@@ -118,6 +118,8 @@ module tb_core
   bit              irq_forced = 1'b0;
   bit              irq_level = 1'b0;
   longint unsigned irq_last_high = 0;
+  longint unsigned irq_in_commit_wait = 0;
+  longint unsigned irq_commit_waits = 0;
   longint unsigned tx_cycles = 0;
   longint unsigned aborted_cycles = 0;
   bit              abort_taken_now = 1'b0;
@@ -443,6 +445,11 @@ module tb_core
               tb_model_pkg::tx_nest(depth - 1);
             end else begin
               expect_response(StatusOk, 0, CauseNone, '0);
+              if (irq_in_commit_wait != 0 && cycle >= irq_in_commit_wait + 4) begin
+                fail($sformatf({"transaction %0d committed although irq_i was high in cycle %0d while its outermost",
+                                " COMMIT waited (accepted in cycle %0d, StatusOk in cycle %0d, first commit cycle",
+                                " %0d)"}, tb_model_pkg::tx_id, irq_in_commit_wait, ctrl_accepted_at, cycle, cycle - 2));
+              end
               last_commit_latency = int'(cycle - ctrl_accepted_at);
               if (last_commit_latency > max_commit_latency) max_commit_latency = last_commit_latency;
               trace_end("commits");
@@ -573,9 +580,9 @@ module tb_core
     info($sformatf("transactions: begun %0d committed %0d (seen early %0d), aborted:%s", tb_model_pkg::tx_begun,
                    tb_model_pkg::tx_commits, tb_model_pkg::tx_commits_seen_early, causes));
     info($sformatf({"transactions: reads checked at commit %0d, conflicting snoops checked %0d (abort report max %0d,",
-                    " SNP_RSP max %0d), snoops while an outermost commit waited %0d"},
+                    " SNP_RSP max %0d), snoops while an outermost commit waited %0d, irq_i while one waited %0d"},
                    tb_model_pkg::tx_loads_checked, tb_model_pkg::conflicts_checked, tb_model_pkg::conflict_abort_max,
-                   tb_model_pkg::conflict_rsp_max, tb_model_pkg::snoops_in_commit));
+                   tb_model_pkg::conflict_rsp_max, tb_model_pkg::snoops_in_commit, irq_commit_waits));
     info($sformatf("transactions: abort reports taken in their first cycle %0d, later %0d; fences in a transaction answered depth 0 %0d, current depth %0d",
                    reports_taken_at_rise, reports_taken_later, fences_in_tx_depth_zero, fences_in_tx_depth_kept));
   endfunction
@@ -634,6 +641,7 @@ module tb_core
         if (ctrl_current.op == CtrlCommit && ctrl_state == CoreActive && ctrl_depth == 1) begin
           tb_model_pkg::tx_commit_waiting = 1'b1;
           tb_model_pkg::tx_commit_accepted = cycle;
+          irq_in_commit_wait = 0;
         end
         if (first_ctrl_cycle == 0) first_ctrl_cycle = cycle;
         ctrl_presented = 1'b0;
@@ -692,7 +700,7 @@ module tb_core
                        tb_model_pkg::tx_cause.name()));
       end
 
-      // irq_i in ACTIVE must end the transaction in an abort, unless the outermost commit was taken first
+      // irq_i in ACTIVE must end the transaction in an abort
       if (irq_o) begin
         irq_last_high = cycle;
         if (tb_model_pkg::tx_state == CoreActive && cycle >= tb_model_pkg::tx_active_since) begin
@@ -700,6 +708,14 @@ module tb_core
           if (cycle > tb_model_pkg::tx_active_since && !tb_model_pkg::tx_commit_waiting &&
               tb_model_pkg::tx_must_abort == "") begin
             tb_model_pkg::tx_must_abort = $sformatf("irq_i high in cycle %0d", cycle);
+          end
+
+          // irq_i of cycle t is registered and aborts a transaction still in ACTIVE in t+1. The first
+          // commit cycle is two cycles before StatusOk, so a commit waiting at t may answer StatusOk
+          // only up to cycle t+3, the same bound as for a conflicting snoop.
+          if (tb_model_pkg::tx_commit_waiting && irq_in_commit_wait == 0) begin
+            irq_in_commit_wait = cycle;
+            irq_commit_waits++;
           end
         end
       end
