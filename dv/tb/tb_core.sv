@@ -413,6 +413,11 @@ module tb_core
         end
         tb_model_pkg::tx_start(txn, ctrl_seq);
         tb_model_pkg::tx_irq_any = irq_last_high >= ctrl_accepted_at;
+        // the transaction is ACTIVE from this response cycle, so a registered irq_i of the cycle
+        // before or of this cycle must abort it
+        if (tb_model_pkg::tx_irq_any && irq_last_high + 1 >= cycle) begin
+          tb_model_pkg::tx_must_abort = $sformatf("irq_i high in cycle %0d", irq_last_high);
+        end
         if (tx_trace) info($sformatf("transaction %0d begins", txn));
       end
       CoreActive: begin
@@ -705,7 +710,7 @@ module tb_core
         irq_last_high = cycle;
         if (tb_model_pkg::tx_state == CoreActive && cycle >= tb_model_pkg::tx_active_since) begin
           tb_model_pkg::tx_irq_any = 1'b1;
-          if (cycle > tb_model_pkg::tx_active_since && !tb_model_pkg::tx_commit_waiting &&
+          if (!tb_model_pkg::tx_commit_waiting &&
               tb_model_pkg::tx_must_abort == "") begin
             tb_model_pkg::tx_must_abort = $sformatf("irq_i high in cycle %0d", cycle);
           end
