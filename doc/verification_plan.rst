@@ -329,7 +329,7 @@ Plain path
      - Status
    * - ``random_plain``
      - Plain traffic of the block and both peers, 100,000 cycles on each of
-       eight fixed seeds. The seed draws the line pool, the peer rate, the
+       ten fixed seeds. The seed draws the line pool, the peer rate, the
        credit delays on every channel, the fill-error rate and the miss
        latency. Random initial state.
      -
