@@ -119,20 +119,19 @@ compiled without optimization and the rest with `-O2`, or `-Os` in the unit
 testbenches. Repeated builds share a ccache cache when ccache is installed,
 and every mutant copy compiles into the cache of the tree.
 
-One `.ci/run` on a clean clone of this release with an empty HOME and an
-empty compiler cache, on this 8-core machine with a synthesis and a
-gate-level run beside it for most of the time, took 38.0 minutes and 172
-CPU minutes (user and system time of every process), against the aims of 40
-minutes and 160 CPU minutes.
+One `.ci/run` on a clean clone of main with an empty HOME and an empty
+compiler cache, on this 8-core machine with nothing else running, took 24.7
+minutes and 139 CPU minutes (user and system time of every process), against
+the aims of 40 minutes and 160 CPU minutes.
 
 | Step | Wall | CPU | Result |
 | --- | --- | --- | --- |
-| `make lint` | 6 s | 6 s | passed |
-| `make elab` | 22 s | 22 s | passed |
-| `make test COVERAGE=1` | 711 s | 3,298 s | 279 passed, 0 failed |
-| `make coverage COVERAGE_RUN=0` | 5 s | 5 s | passed |
-| `make formal` | 929 s | 3,853 s | 19 tasks passed |
-| `make mutants` | 608 s | 3,152 s | 86 killed, m25 waived |
+| `make lint` | 5 s | 5 s | passed |
+| `make elab` | 19 s | 19 s | passed |
+| `make test COVERAGE=1` | 386 s | 2,955 s | 286 passed, 0 failed, 4 known |
+| `make coverage COVERAGE_RUN=0` | 4 s | 4 s | passed |
+| `make formal` | 566 s | 2,669 s | 19 tasks passed |
+| `make mutants` | 502 s | 2,710 s | 86 killed, m25 waived |
 
 Coverage of the top-level tests (`make coverage`): 129 of the 135 cover
 points in the RTL are hit in at least one build, and the other six are
@@ -140,8 +139,8 @@ excluded with their reasons.
 
 | Build | Lines | Branches |
 | --- | --- | --- |
-| adl-base | 1,945 of 1,966 (98.9%) | 847 of 856 (98.9%) |
-| adl-sig | 1,980 of 1,998 (99.1%) | 863 of 870 (99.2%) |
+| adl-base | 2,384 of 2,410 (98.9%) | 1,032 of 1,042 (99.0%) |
+| adl-sig | 2,420 of 2,442 (99.1%) | 1,048 of 1,056 (99.2%) |
 
 ## Measured results
 
@@ -156,10 +155,10 @@ excluded with their reasons.
 | Commit after drain, write sets of 1 to 64 lines | 2 cycles | 2 cycles | `make test` |
 | Conflicting snoop to abort report | at most 4 cycles | 3 cycles | `make test` |
 | Conflicting snoop to SNP_RSP | at most 8 cycles | 3 cycles | `make test` |
-| SRAM macro enables per access, random transactional mix | at most 1.3 | 2.28 (data 1.18, tag 1.09), missed | `make test` |
+| SRAM macro enables per access, random transactional mix | at most 1.3 | 2.27 (data 1.18, tag 1.09), missed | `make test` |
 | Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.6% | `make test` |
-| Signature false positives, 1,000 snoops to unread lines after 208 R-line evictions | reported | 1.3% (estimate 1.24%) | `make test` |
-| Lines and branches covered, each build | at least 90% | 98.9% and 98.9% (adl-base), 99.1% and 99.2% (adl-sig) | `make coverage` |
+| Signature false positives, 1,000 snoops to unread lines after 208 R-line evictions | reported | 1.6% (estimate 1.24%) | `make test` |
+| Lines and branches covered, each build | at least 90% | 98.9% and 99.0% (adl-base), 99.1% and 99.2% (adl-sig) | `make coverage` |
 | Clock, both builds, before placement | 400 MHz | met by the whole design and unit by unit (+152.5 ps adl-base, +148.4 ps adl-sig), with 5 and 4 crossings short of their 300 ps budget, see below | `make synth` |
 | Clock, both builds, after layout | 400 MHz | not met, no top laid out; four adl-base blocks routed, see the known issues | `make pnr` |
 
@@ -254,7 +253,7 @@ values.
   row write on its way, a candidate that loses its way to the load or to a
   snoop or fill reservation keeps its slot, and the queue's room then holds
   the copy 1 read of D0. The in-order drain it replaces carried 0.74 + 0.86.
-- The random transactional mix takes 2.28 SRAM macro enables per access
+- The random transactional mix takes 2.27 SRAM macro enables per access
   against at most 1.3 (`make test`, `tx_power_mix` with
   `+targets=sram_enables_per_access`, marked `known`): 1.18 data-macro and
   1.09 tag-macro enables. Tag-first access reads a tag macro before the one
@@ -295,9 +294,6 @@ values.
   single-writer rule as written forbids the message, and the unit-level
   proof assumes the clean-copy case away.
 - The miss unit's progress proof is bounded (depth 32), not unbounded.
-- `.ci/run` now takes more than its aim of 160 CPU minutes (figures above),
-  mostly from the unit-level single-writer proof and the deeper whole-block
-  cover task in `make formal`.
 - Six cover points are not reached by any top-level test and are excluded
   from `make coverage` with their reasons: `c_r_lost` (a load sets R on a
   victim in its judging cycle), `c_row_order_wait` (two entries of one row
@@ -308,6 +304,10 @@ values.
   drain in D1, which now lasts one cycle). `tb_miss` reaches the first
   with a directed case, `tb_dqueue` drives the second, and `tb_snoop` drives
   the D1 match inputs of the last two.
+- The testbench's reference model watches a line of the write set for
+  conflicting snoops only after a `CtrlFence` answered in the transaction,
+  so write-set conflicts without a fence are checked by their directed tests
+  alone, and signature false positives are not modelled.
 - Loads waiting for a fill are answered from the load-wait pool lowest index
   first, not oldest first.
 - The load replay bound of 5 cycles holds under drain pressure only. Snoop
