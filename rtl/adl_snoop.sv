@@ -80,6 +80,9 @@ module adl_snoop
     input  logic     [            SetWidth-1:0] victim_set_i,
     output logic     [             NumWays-1:0] victim_busy_ways_o,
     output logic                                victim_busy_any_o,
+    input  logic                                victim_inval_valid_i,
+    input  logic     [            SetWidth-1:0] victim_inval_set_i,
+    input  logic     [            WayWidth-1:0] victim_inval_way_i,
 
     // signature, probed with the accept and answered in s1
     input  logic                     sig_hit_i,
@@ -210,6 +213,7 @@ module adl_snoop
   adl_mesi_e                      s1_mesi;
   logic                           s1_inval;
   logic                           s1_d1_match;
+  logic                           s1_victim;
   logic                           s1_q_match;
   logic                           s1_q_tx_match;
   logic                           s1_load_match;
@@ -243,12 +247,18 @@ module adl_snoop
   end
 
   // A queued drain of the line may write it in this cycle or later, so the
-  // line is taken as M and its data follows.
+  // line is taken as M and its data follows. The fill engine invalidates a
+  // clean victim in the cycle it writes the first row of the new line into
+  // the way, and that invalidation cancels the queued drains of the way, so
+  // they neither make the line M nor count as W.
+  assign s1_victim = victim_inval_valid_i && victim_inval_set_i == s1_set &&
+                     victim_inval_way_i == s1_way;
+
   always_comb begin
     s1_q_match = 1'b0;
     s1_q_tx_match = 1'b0;
     for (int unsigned s = 0; s < 4; s++) begin
-      if (dr_q_valid_i[s] && dr_q_line_i[s] == s1_line_q) begin
+      if (dr_q_valid_i[s] && dr_q_line_i[s] == s1_line_q && !s1_victim) begin
         s1_q_match = 1'b1;
         s1_q_tx_match = s1_q_tx_match | dr_q_tx_i[s];
       end
