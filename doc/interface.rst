@@ -885,6 +885,13 @@ testbench must accept both.
    * - Store waiting on a fill and a later snoop to the line
      - With an E grant the stores are written before COMP_ACK, so the snoop
        finds them. With an S grant they fetch the line again.
+   * - Snoop and a clean line being evicted while a store to it waits to
+       drain
+     - Order free. The snoop finds the line in the cache, where the waiting
+       store may make it answer with data as for M, or finds it absent.
+       Data, when sent, is the line's own value, with the store only if
+       the store was written first. A store that the eviction cancels
+       fetches the line again.
    * - Snoop and a dirty line being evicted
      - The snoop finds the line either in the cache or in its write-back
        entry and takes the data from where it finds it.

@@ -292,7 +292,11 @@ S1 matches D1 and every queue entry (``dr_q_valid``, ``dr_q_line``,
 ``dr_q_tx``). A transactional match is a conflict, and a plain match makes
 the snoop treat the line as M, so data follows: the write either issues in
 the S1 cycle and the data read after S3 sees it, or it is cancelled at S2 and
-the store is written again after the line comes back.
+the store is written again after the line comes back. While the fill engine
+holds the way of the S1 hit, no queued write can issue, so the snoop ignores
+the queue and answers from the state flops. This covers the judging and
+invalidation cycles of a clean victim, in which the fill engine writes the
+first row of the new line into the way.
 
 Without snoop data reads and fill or victim accesses on the ways of the queue,
 a queued entry is written within 28 cycles of entering the queue. It and the

@@ -368,7 +368,8 @@ Fill engine and tags
        queued entry of the same set and way, and no queued write of it
        issues in that cycle. Driven from flops, decided in the cycle before.
        A victim's way is in ``fill_resv_ways`` in that cycle and in the
-       invalidation cycle.
+       invalidation cycle, and the first row of a clean victim's new line
+       is written into the way in the invalidation cycle.
    * - ``clean_ack_valid``, ``clean_ack_set``, ``clean_ack_way``
      - miss to tag
      - WB_ACK of a clean copy: M becomes E if the line is still M. No
@@ -400,7 +401,7 @@ Read data reflects the row before any write granted in the same cycle.
      - direction
      - meaning
    * - ``snp_resv_ways``, ``fill_resv_ways``
-     - snoop and miss to data and pipe
+     - snoop and miss to data and pipe, miss to snoop
      - ways taken by the snoop data read and by the fill and victim engine
        in this cycle, from flops of ``adl_snoop`` and ``adl_miss``.
    * - ``ld_data_req``, ``ld_data_way``, ``ld_data_row``, ``ld_data_rdata``
@@ -437,7 +438,7 @@ Read data reflects the row before any write granted in the same cycle.
        derives the same grant from ``snp_data_req`` and ``snp_data_way``:
        granted unless the snoop reads the same way.
    * - ``fill_resv_ways``
-     - miss to data, pipe
+     - miss to data, pipe, snoop
      - one-hot way of ``fill_data_req`` in this cycle, from a flop
    * - ``snp_data_req``, ``snp_data_way``, ``snp_data_row``,
        ``snp_data_rdata``
@@ -599,7 +600,9 @@ Pipe and snoop unit
      - the four drain-queue slots, from flops (``slot_valid``,
        ``slot_line`` and ``slot_tx`` of the queue). A snoop in S1 that
        matches a slot treats the line as M, so data follows, and as W when
-       that slot's ``dr_q_tx`` is high.
+       that slot's ``dr_q_tx`` is high. Slots are not matched while the way
+       of the S1 hit is in ``fill_resv_ways``, because no queued write
+       issues on that way in that cycle and S2 cancels the slots after it.
    * - ``ld_c1_tx_valid``, ``ld_c1_line``, ``ld_c2_tx_valid``, ``ld_c2_line``
      - pipe to snoop
      - transactional loads in C1 and C2

@@ -44,6 +44,7 @@ module adl_snoop
     output logic [DataMacroAddrWidth-1:0] snp_data_row_o,
     input  logic [           RowBits-1:0] snp_data_rdata_i,
     output logic [           NumWays-1:0] snp_resv_ways_o,
+    input  logic [           NumWays-1:0] fill_resv_ways_i,
 
     // pipe
     input  logic                     dr_d1_valid_i,
@@ -80,9 +81,6 @@ module adl_snoop
     input  logic     [            SetWidth-1:0] victim_set_i,
     output logic     [             NumWays-1:0] victim_busy_ways_o,
     output logic                                victim_busy_any_o,
-    input  logic                                victim_inval_valid_i,
-    input  logic     [            SetWidth-1:0] victim_inval_set_i,
-    input  logic     [            WayWidth-1:0] victim_inval_way_i,
 
     // signature, probed with the accept and answered in s1
     input  logic                     sig_hit_i,
@@ -213,7 +211,7 @@ module adl_snoop
   adl_mesi_e                      s1_mesi;
   logic                           s1_inval;
   logic                           s1_d1_match;
-  logic                           s1_victim;
+  logic                           s1_fill_way;
   logic                           s1_q_match;
   logic                           s1_q_tx_match;
   logic                           s1_load_match;
@@ -246,19 +244,18 @@ module adl_snoop
     end
   end
 
-  // A queued drain of the line may write it in this cycle or later, so the
-  // line is taken as M and its data follows. The fill engine invalidates a
-  // clean victim in the cycle it writes the first row of the new line into
-  // the way, and that invalidation cancels the queued drains of the way, so
-  // they neither make the line M nor count as W.
-  assign s1_victim = victim_inval_valid_i && victim_inval_set_i == s1_set &&
-                     victim_inval_way_i == s1_way;
+  // A queued drain of the line may write it in this cycle, so the line is
+  // taken as M and its data follows, and S2 cancels the drain after that.
+  // No queued write issues on a way that the fill engine holds, and the fill
+  // engine writes the new line's first row into a clean victim's way while
+  // it holds it, so the queue is not matched then.
+  assign s1_fill_way = |(snp_tag_hit_way_i & fill_resv_ways_i);
 
   always_comb begin
     s1_q_match = 1'b0;
     s1_q_tx_match = 1'b0;
     for (int unsigned s = 0; s < 4; s++) begin
-      if (dr_q_valid_i[s] && dr_q_line_i[s] == s1_line_q && !s1_victim) begin
+      if (dr_q_valid_i[s] && dr_q_line_i[s] == s1_line_q && !s1_fill_way) begin
         s1_q_match = 1'b1;
         s1_q_tx_match = s1_q_tx_match | dr_q_tx_i[s];
       end
