@@ -362,6 +362,219 @@ task automatic test_store_drops_entries();
   finish_test();
 endtask
 
+// Eight E lines of one set are loaded after a reset, x (tag 0) left least recently used, and a
+// load of a ninth line z misses. Counted from the cycle in which z's fill arrives, a partial store
+// to x is accepted store_offset cycles away and a probe of x snoop_offset cycles away. The fill
+// must take x's way. Snoop data is checked byte by byte by the reference model, so it must be x's
+// own value with or without the store, and a peer that reads x afterwards must find the store.
+typedef struct {
+  int cases;
+  int with_data;
+  int without_data;
+  int written_back;
+  int refetched;
+} victim_snoop_tally_t;
+
+// A store accepted 13 or more cycles ahead of the fill closes after eight cycles and is written
+// before the victim choice, which makes x most recently used. Such a store is fenced, and three
+// loads behind the fence point the pseudo-LRU tree at x again before the fill arrives.
+localparam int VictimDrainedAhead = -13;
+localparam int VictimRetouchAt = -5;
+
+task automatic release_held_reads();
+  free_reads();
+  /*verilator unroll_disable*/
+  for (int s = 0; s < $size(u_home.slots); s++) begin
+    if (u_home.slots[s].valid && u_home.slots[s].agent == AgentDut && u_home.slots[s].phase.name() == "PhaseGrant") begin
+      u_home.slots[s].ready_at = cycle;
+    end
+  end
+endtask
+
+task automatic victim_store_snoop_case(int unsigned set, int store_offset, int snoop_offset, bit inval, string what,
+                                       inout victim_snoop_tally_t tally, inout string unreached);
+  line_t x;
+  line_t z;
+  line_t lines[$];
+  line_t touches[$];
+  int unsigned x_way;
+  int unsigned reads[$];
+  longint unsigned start;
+  int first_store;
+  int fill;
+  int snoop;
+  int load;
+  int waited;
+  int count;
+  int step;
+  int uniques;
+  int write_backs;
+  string missing;
+  string first;
+
+  x = set_line(set, 0);
+  z = set_line(set, 8);
+  /*verilator unroll_disable*/
+  for (int tag = 1; tag < 8; tag++) lines.push_back(set_line(set, tag));
+  x_way = set % 8;
+  touches = '{set_line(set, (8 + touch_order(x_way, 0) - x_way) % 8), set_line(set, (8 + touch_order(x_way, 1) - x_way) % 8),
+              set_line(set, (8 + touch_order(x_way, 3) - x_way) % 8)};
+  tx_start();
+  fixed_fill_latency(20);
+
+  // one fill at a time, so tag t takes way (set + t) mod 8
+  start = cycle;
+  u_core.load(dw_at(x, 0));
+  wait_idle();
+  /*verilator unroll_disable*/
+  foreach (lines[i]) begin
+    u_core.load(dw_at(lines[i], 0));
+    wait_idle();
+  end
+  fill = fill_of(x, start);
+  if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) fail($sformatf("%s: setup: line 0x%h was not granted E", what, x));
+  /*verilator unroll_disable*/
+  foreach (lines[i]) begin
+    fill = fill_of(lines[i], start);
+    if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) begin
+      fail($sformatf("%s: setup: line 0x%h was not granted E", what, lines[i]));
+    end
+  end
+
+  // x least recently used
+  /*verilator unroll_disable*/
+  for (int order = 0; order < 7; order++) begin
+    u_core.load(dw_at(set_line(set, (8 + touch_order(x_way, order) - x_way) % 8), 6));
+    wait_core_idle();
+  end
+  wait_idle();
+
+  // z misses with its fill held, and the probe of x waits
+  start = cycle;
+  hold_reads();
+  u_core.load(dw_at(z, 3));
+  wait_req(z, ReqRdShared, start, what);
+  arm_probe(x, inval, what);
+  first_store = u_core.store_log.size();
+
+  // A store, a load, a released read and a fired snoop all reach the port two cycles after the
+  // call, so step 16 is two cycles ahead of the fill.
+  /*verilator unroll_disable*/
+  for (step = 0; step <= 24; step++) begin
+    if (step == 16 + store_offset) begin
+      u_core.store(dw_at(x, 2), 8'h3c);
+      if (store_offset <= VictimDrainedAhead) u_core.control(CtrlFence);
+    end
+    if (store_offset <= VictimDrainedAhead && step >= 16 + VictimRetouchAt && step < 19 + VictimRetouchAt) begin
+      u_core.load(dw_at(touches[step - 16 - VictimRetouchAt], 5));
+    end
+    if (step == 16) release_read(z, what);
+    if (step == 16 + snoop_offset) fire_snoops();
+    next_cycle();
+  end
+
+  // snoop answered, z installed, and time for the store to drain or miss
+  waited = 0;
+  while (snoop_since(x, start) < 0 || !seen_snoops[snoop_since(x, start)].answered || comp_ack_of(z, start) < 0 ||
+         u_core.outstanding_count() != 0 || u_core.store_log.size() == first_store) begin
+    next_cycle();
+    if (++waited > 400) fail($sformatf("%s: the snoop, the fill of line 0x%h or the store did not complete in 400 cycles", what, z));
+  end
+  idle_cycles(48);
+
+  fill = fill_of(z, start);
+  snoop = snoop_since(x, start);
+  if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) fail($sformatf("%s: setup: line 0x%h was not granted E", what, z));
+  if (seen_snoops[snoop].op != (inval ? SnpInval : SnpShared)) fail($sformatf("%s: setup: the probe sent %s", what, seen_snoops[snoop].op.name()));
+  if (longint'(u_core.store_log[first_store].accepted) - longint'(seen_fills[fill].at) != longint'(store_offset) ||
+      longint'(seen_snoops[snoop].at) - longint'(seen_fills[fill].at) != longint'(snoop_offset)) begin
+    unreached = {unreached, $sformatf(" %s: store in cycle %0d, snoop in cycle %0d, fill in cycle %0d;", what,
+                                      u_core.store_log[first_store].accepted, seen_snoops[snoop].at, seen_fills[fill].at)};
+  end
+
+  if (store_offset <= VictimDrainedAhead) begin
+    /*verilator unroll_disable*/
+    foreach (touches[i]) begin
+      load = latest_load(dw_at(touches[i], 5));
+      if (load < 0 || u_core.load_log[load].accepted < start || u_core.load_log[load].accepted >= seen_fills[fill].at) begin
+        unreached = {unreached, $sformatf(" %s: the load of line 0x%h behind the fence was not accepted ahead of the fill;", what,
+                                          touches[i])};
+      end
+    end
+  end
+
+  // With every later read still held, the seven other lines and z must hit, so z took x's way.
+  /*verilator unroll_disable*/
+  foreach (lines[i]) reads.push_back(u_home.reads_of(lines[i]));
+  reads.push_back(u_home.reads_of(z));
+  /*verilator unroll_disable*/
+  foreach (lines[i]) u_core.load(dw_at(lines[i], 2));
+  u_core.load(dw_at(z, 2));
+  idle_cycles(40);
+  missing = "";
+  /*verilator unroll_disable*/
+  foreach (lines[i]) if (u_home.reads_of(lines[i]) != reads[i]) missing = {missing, $sformatf(" 0x%h", lines[i])};
+  if (u_home.reads_of(z) != reads[7]) missing = {missing, $sformatf(" 0x%h", z)};
+  if (missing != "") unreached = {unreached, $sformatf(" %s: line%s left the set instead of x;", what, missing)};
+  uniques = count_reqs(x, ReqRdUnique, start);
+  write_backs = count_reqs(x, ReqWrBack, start);
+  release_held_reads();
+  settle_all();
+
+  // the store reaches a peer, and no stored byte is left in the core
+  peer_holds_stores(1, x, first_store, what);
+  count = tb_model_pkg::certain_pending(first);
+  if (count != 0) fail($sformatf("%s: %0d stored bytes never left the core, first %s", what, count, first));
+
+  tally.cases++;
+  if (seen_snoops[snoop].data) tally.with_data++;
+  else tally.without_data++;
+  if (write_backs != 0) tally.written_back++;
+  if (uniques != 0) tally.refetched++;
+  info($sformatf("%s: fill in cycle %0d, answered %s %s data, x written back %0d, RD_UNIQUE of x %0d", what,
+                 seen_fills[fill].at, seen_snoops[snoop].state.name(), either(seen_snoops[snoop].data, "with", "without"),
+                 write_backs, uniques));
+endtask
+
+// +store_offset, +snoop_offset and +snoop_inval narrow the sweep
+task automatic test_victim_store_snoop();
+  victim_snoop_tally_t tally;
+  string unreached;
+  string what;
+  int index;
+  int only_store;
+  int only_snoop;
+  int only_inval;
+  bit one_store;
+  bit one_snoop;
+  bit one_kind;
+  tally = '{default: 0};
+  unreached = "";
+  one_store = $value$plusargs("store_offset=%d", only_store);
+  one_snoop = $value$plusargs("snoop_offset=%d", only_snoop);
+  one_kind = $value$plusargs("snoop_inval=%d", only_inval);
+  /*verilator unroll_disable*/
+  for (int store_offset = -16; store_offset <= 2; store_offset++) begin
+    /*verilator unroll_disable*/
+    for (int snoop_offset = -1; snoop_offset <= 8; snoop_offset++) begin
+      if ((one_store && store_offset != only_store) || (one_snoop && snoop_offset != only_snoop)) continue;
+      /*verilator unroll_disable*/
+      for (int kind = 0; kind < 2; kind++) begin
+        if (one_kind && kind != only_inval) continue;
+        index = 2 * (10 * (store_offset + 16) + snoop_offset + 1) + kind;
+        what = $sformatf("store %0d, %s %0d", store_offset, either(kind != 0, "SNP_INVAL", "SNP_SHARED"), snoop_offset);
+        victim_store_snoop_case(32'(index) % NumSets, store_offset, snoop_offset, kind != 0, what, tally, unreached);
+      end
+    end
+  end
+  info($sformatf("%0d cases: snoop answered with data %0d, without data %0d; x written back %0d, store fetched x again %0d",
+                 tally.cases, tally.with_data, tally.without_data, tally.written_back, tally.refetched));
+  if (tally.cases == 0) fail("no offset pair was run");
+  if (unreached != "") fail($sformatf("setup not reached:%s", unreached));
+  finish_test();
+endtask
+
 `ADL_TEST(tx_upgrade_fill_touch, test_tx_upgrade_fill_touch())
 `ADL_TEST(sig_victim_tag_race, test_sig_victim_tag_race())
 `ADL_TEST(store_drops_entries, test_store_drops_entries())
+`ADL_TEST(victim_store_snoop, test_victim_store_snoop())
