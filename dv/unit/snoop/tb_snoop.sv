@@ -83,6 +83,9 @@ module tb_snoop;
   logic            [          SetWidth-1:0]              victim_set;
   logic            [           NumWays-1:0]              victim_busy_ways;
   logic                                                  victim_busy_any;
+  logic                                                  victim_inval_valid;
+  logic            [          SetWidth-1:0]              victim_inval_set;
+  logic            [          WayWidth-1:0]              victim_inval_way;
   logic                                                  sig_hit;
   logic                                                  tx_commit;
   logic                                                  tx_gang_clear;
@@ -94,71 +97,73 @@ module tb_snoop;
   adl_snoop #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .link_up_i         (link_up),
-      .snp_valid_i       (snp_valid),
-      .snp_i             (snp),
-      .snp_credit_o      (snp_credit),
-      .rsp_valid_o       (rsp_valid),
-      .rsp_o             (rsp),
-      .rsp_credit_i      (rsp_credit),
-      .snp_state_set_o   (snp_state_set),
-      .snp_state_i       (snp_state),
-      .snp_tag_req_o     (snp_tag_req),
-      .snp_tag_set_o     (snp_tag_set),
-      .snp_tag_line_o    (snp_tag_line),
-      .snp_tag_hit_way_i (snp_tag_hit_way),
-      .snp_update_valid_o(snp_update_valid),
-      .snp_update_set_o  (snp_update_set),
-      .snp_update_way_o  (snp_update_way),
-      .snp_update_state_o(snp_update_state),
-      .tag_starved_i     (tag_starved),
-      .snp_data_req_o    (snp_data_req),
-      .snp_data_way_o    (snp_data_way),
-      .snp_data_row_o    (snp_data_row),
-      .snp_data_rdata_i  (snp_data_rdata),
-      .snp_resv_ways_o   (snp_resv_ways),
-      .fill_resv_ways_i  ('0),
-      .dr_d1_valid_i     (dr_d1_valid),
-      .dr_d1_line_i      (dr_d1_line),
-      .dr_d1_tx_i        (dr_d1_tx),
-      .dr_q_valid_i      ({3'b000, dr_d2_valid}),
-      .dr_q_line_i       ({{3 * LineAddrWidth{1'b0}}, dr_d2_line}),
-      .dr_q_tx_i         ({3'b000, dr_d2_tx}),
-      .ld_c1_tx_valid_i  (ld_c1_tx_valid),
-      .ld_c1_line_i      (ld_c1_line),
-      .ld_c2_tx_valid_i  (ld_c2_tx_valid),
-      .ld_c2_line_i      (ld_c2_line),
-      .snp_s2_valid_o    (snp_s2_valid),
-      .snp_s2_set_o      (snp_s2_set),
-      .snp_s2_way_o      (snp_s2_way),
-      .snp_s2_inval_o    (snp_s2_inval),
-      .snp_miss_valid_o  (snp_miss_valid),
-      .snp_miss_line_o   (snp_miss_line),
-      .snp_wb_hit_i      (snp_wb_hit),
-      .snp_wb_id_i       (snp_wb_id),
-      .snp_mshr_hit_i    (snp_mshr_hit),
-      .snp_wb_rd_id_o    (snp_wb_rd_id),
-      .snp_wb_rd_data_i  (snp_wb_rd_data),
-      .snp_wb_rd_ready_i (snp_wb_rd_ready),
-      .snp_wb_hold_o     (snp_wb_hold),
-      .snp_dat_valid_o   (snp_dat_valid),
-      .snp_dat_o         (snp_dat),
-      .snp_dat_ready_i   (snp_dat_ready),
-      .comp_ack_valid_i  (comp_ack_valid),
-      .comp_ack_id_i     (comp_ack_id),
-      .comp_ack_ready_o  (comp_ack_ready),
-      .victim_set_i      (victim_set),
-      .victim_busy_ways_o(victim_busy_ways),
-      .victim_busy_any_o (victim_busy_any),
-      .sig_hit_i         (sig_hit),
-      .tx_commit_i       (tx_commit),
-      .tx_gang_clear_i   (tx_gang_clear),
-      .conflict_valid_o  (conflict_valid),
-      .conflict_cause_o  (conflict_cause),
-      .conflict_line_o   (conflict_line),
-      .conflict_pending_o(conflict_pending)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .link_up_i           (link_up),
+      .snp_valid_i         (snp_valid),
+      .snp_i               (snp),
+      .snp_credit_o        (snp_credit),
+      .rsp_valid_o         (rsp_valid),
+      .rsp_o               (rsp),
+      .rsp_credit_i        (rsp_credit),
+      .snp_state_set_o     (snp_state_set),
+      .snp_state_i         (snp_state),
+      .snp_tag_req_o       (snp_tag_req),
+      .snp_tag_set_o       (snp_tag_set),
+      .snp_tag_line_o      (snp_tag_line),
+      .snp_tag_hit_way_i   (snp_tag_hit_way),
+      .snp_update_valid_o  (snp_update_valid),
+      .snp_update_set_o    (snp_update_set),
+      .snp_update_way_o    (snp_update_way),
+      .snp_update_state_o  (snp_update_state),
+      .tag_starved_i       (tag_starved),
+      .snp_data_req_o      (snp_data_req),
+      .snp_data_way_o      (snp_data_way),
+      .snp_data_row_o      (snp_data_row),
+      .snp_data_rdata_i    (snp_data_rdata),
+      .snp_resv_ways_o     (snp_resv_ways),
+      .dr_d1_valid_i       (dr_d1_valid),
+      .dr_d1_line_i        (dr_d1_line),
+      .dr_d1_tx_i          (dr_d1_tx),
+      .dr_q_valid_i        ({3'b000, dr_d2_valid}),
+      .dr_q_line_i         ({{3 * LineAddrWidth{1'b0}}, dr_d2_line}),
+      .dr_q_tx_i           ({3'b000, dr_d2_tx}),
+      .ld_c1_tx_valid_i    (ld_c1_tx_valid),
+      .ld_c1_line_i        (ld_c1_line),
+      .ld_c2_tx_valid_i    (ld_c2_tx_valid),
+      .ld_c2_line_i        (ld_c2_line),
+      .snp_s2_valid_o      (snp_s2_valid),
+      .snp_s2_set_o        (snp_s2_set),
+      .snp_s2_way_o        (snp_s2_way),
+      .snp_s2_inval_o      (snp_s2_inval),
+      .snp_miss_valid_o    (snp_miss_valid),
+      .snp_miss_line_o     (snp_miss_line),
+      .snp_wb_hit_i        (snp_wb_hit),
+      .snp_wb_id_i         (snp_wb_id),
+      .snp_mshr_hit_i      (snp_mshr_hit),
+      .snp_wb_rd_id_o      (snp_wb_rd_id),
+      .snp_wb_rd_data_i    (snp_wb_rd_data),
+      .snp_wb_rd_ready_i   (snp_wb_rd_ready),
+      .snp_wb_hold_o       (snp_wb_hold),
+      .snp_dat_valid_o     (snp_dat_valid),
+      .snp_dat_o           (snp_dat),
+      .snp_dat_ready_i     (snp_dat_ready),
+      .comp_ack_valid_i    (comp_ack_valid),
+      .comp_ack_id_i       (comp_ack_id),
+      .comp_ack_ready_o    (comp_ack_ready),
+      .victim_set_i        (victim_set),
+      .victim_busy_ways_o  (victim_busy_ways),
+      .victim_busy_any_o   (victim_busy_any),
+      .victim_inval_valid_i(victim_inval_valid),
+      .victim_inval_set_i  (victim_inval_set),
+      .victim_inval_way_i  (victim_inval_way),
+      .sig_hit_i           (sig_hit),
+      .tx_commit_i         (tx_commit),
+      .tx_gang_clear_i     (tx_gang_clear),
+      .conflict_valid_o    (conflict_valid),
+      .conflict_cause_o    (conflict_cause),
+      .conflict_line_o     (conflict_line),
+      .conflict_pending_o  (conflict_pending)
   );
 
   // test knobs, changed by the phases below
@@ -170,6 +175,8 @@ module tb_snoop;
   int drain_rate = 20;
   int fill_rate = 20;
   int victim_rate = 10;
+  int inval_rate = 3;
+  int inval_snoop_rate = 30;
   int clean_rate = 5;
   int tx_rate = 0;
   int d1_rate = 30;
@@ -180,6 +187,7 @@ module tb_snoop;
   adl_snp_op_e forced_op[$];
   bit issue_on = 1'b0;
   bit burst_mode = 1'b0;
+  bit directed_on = 1'b0;
 
   int errors = 0;
 
@@ -289,6 +297,7 @@ module tb_snoop;
   logic [SetWidth-1:0] busy_set_q = '0;
   bit line_read_q1;
   int cov_sig_shared;
+  int cov_inval_e, cov_inval_m, cov_inval_tx, cov_inval_beside;
   int cov_d1_tx, cov_d2_tx, cov_d1_m_data, cov_gang_mask, cov_load_match;
   bit starved_prev, link_prev;
   int
@@ -332,6 +341,33 @@ module tb_snoop;
   function automatic int wb_any(input line_t line);
     for (int e = 0; e < WbEntries; e++) if (wb_valid[e] && wb_line[e] == line) return e;
     return -1;
+  endfunction
+
+  // a line read that a snoop decided in the given cycle or earlier and has rows left to read
+  function automatic bit read_pending(input logic [SetWidth-1:0] set, input int way,
+                                      input int decided_by);
+    for (int id = 0; id < NumIds; id++) begin
+      if (sb_busy[id] && sb_decided[id] && sb_data[id] && sb_line_src[id] &&
+          sb_rows[id] < RowsPerLine && sb_set[id] == set && int'(sb_way[id]) == way &&
+          sb_accept[id] + 1 <= decided_by)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The fill engine invalidates a valid line without W, and never a way that a snoop
+  // decided to read two or more cycles before the invalidation and still reads. A dirty
+  // victim needs a free write-back entry and none of its line.
+  function automatic bit inval_allowed(input logic [SetWidth-1:0] set, input int way);
+    adl_line_state_t state = line_state[set][way];
+    line_t line = {tag_q[set][way], set};
+    if (state.mesi == MesiI || state.w || read_pending(set, way, cycle - 1)) return 1'b0;
+    if (state.mesi == MesiM) begin
+      if (wb_any(line) >= 0) return 1'b0;
+      for (int e = 0; e < WbEntries; e++) if (!wb_valid[e]) return 1'b1;
+      return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   function automatic line_data_t read_line(input int way, input logic [SetWidth-1:0] set);
@@ -453,6 +489,7 @@ module tb_snoop;
         bit shared = sb_op[id] == SnpShared;
         bit visible = !tx_commit && !tx_gang_clear;
         bit d2_match;
+        bit d2_cancelled;
         bit d2_tx;
         bit d1_tx;
         bit w_line;
@@ -468,7 +505,20 @@ module tb_snoop;
           fail("s1 line outputs do not carry the snoop line");
         end
         way = find_way(line, state);
-        d2_match = dr_d2_valid && dr_d2_line == line;
+        // the victim invalidation of this cycle cancels the queued drains of its set and way
+        d2_cancelled = way >= 0 && victim_inval_valid && victim_inval_set == line_set(line) &&
+                       int'(victim_inval_way) == way;
+        d2_match = dr_d2_valid && dr_d2_line == line && !d2_cancelled;
+        if (way >= 0 && dr_d2_valid && dr_d2_line == line && !directed_on) begin
+          if (d2_cancelled) begin
+            if (state.mesi == MesiM) cov_inval_m++;
+            else cov_inval_e++;
+            if (dr_d2_tx && visible && !state.w) cov_inval_tx++;
+          end else if (victim_inval_valid && (victim_inval_set == line_set(line) ||
+                                              int'(victim_inval_way) == way)) begin
+            cov_inval_beside++;
+          end
+        end
         d2_tx = d2_match && dr_d2_tx;
         d1_tx = dr_d1_valid && dr_d1_tx && dr_d1_line == line;
         w_line = way >= 0 && (state.w || d2_tx);
@@ -749,6 +799,7 @@ module tb_snoop;
     logic [SetWidth-1:0] set;
     adl_line_state_t state;
     bit wb_claimed[WbEntries];
+    bit inval_aimed = 1'b0;
     int ready_delay = $urandom % 12;
     int ack_delay = $urandom % 20;
     for (int e = 0; e < WbEntries; e++) wb_claimed[e] = wb_valid[e];
@@ -760,7 +811,8 @@ module tb_snoop;
     if (snp_data_req) rdata_q <= data_q[snp_data_way][snp_data_row];
 
     // state writes in rising priority, so the snoop update lands last
-    if (dr_d2_valid) begin
+    if (dr_d2_valid && !(victim_inval_valid && victim_inval_set == d2_set &&
+                         victim_inval_way == d2_way)) begin
       line_state[d2_set][d2_way].mesi  <= MesiM;
       data_q[d2_way][{d2_set, d2_row}] <= d2_data;
       if (dr_d2_tx) line_state[d2_set][d2_way].w <= 1'b1;
@@ -771,7 +823,8 @@ module tb_snoop;
     if (chance(victim_rate) && (set == busy_set_q || !victim_busy_any)) begin
       int w = $urandom % NumWays;
       if (line_state[set][w].mesi != MesiI && !victim_busy_ways[w] &&
-          !(d2_intent && d2_set == set && d2_way == WayWidth'(w))) begin
+          !(d2_intent && d2_set == set && d2_way == WayWidth'(w)) &&
+          !(victim_inval_valid && victim_inval_set == set && victim_inval_way == WayWidth'(w))) begin
         line_t line = {tag_q[set][w], set};
         bit ok = 1'b1;
         if (line_state[set][w].mesi == MesiM) begin
@@ -824,7 +877,9 @@ module tb_snoop;
     // clean copy of a dirty line; the line stays dirty
     if (chance(clean_rate)) begin
       line_t line;
-      if (pick_present(line, 1'b1) && wb_any(line) < 0) begin
+      if (pick_present(line, 1'b1) && wb_any(line) < 0 &&
+          !(victim_inval_valid && line == {tag_q[victim_inval_set][victim_inval_way],
+                                           victim_inval_set})) begin
         int slot = -1;
         int w = find_way(line, state);
         for (int e = 0; e < WbEntries; e++) if (!wb_claimed[e] && slot < 0) slot = e;
@@ -873,6 +928,32 @@ module tb_snoop;
       end
     end
 
+    // The victim invalidation lands last, as in the tag array. The fill engine writes the
+    // new line's first row into a clean victim's way in the same cycle, unless a snoop
+    // still has to read that way, and copies a dirty victim to the write-back buffer.
+    if (victim_inval_valid) begin
+      logic [SetWidth-1:0] vset = victim_inval_set;
+      int vway = int'(victim_inval_way);
+      line_t vline = {tag_q[vset][vway], vset};
+      if (line_state[vset][vway].mesi == MesiM) begin
+        int slot = -1;
+        for (int e = 0; e < WbEntries; e++) if (!wb_claimed[e] && slot < 0) slot = e;
+        if (slot >= 0 && wb_any(vline) < 0) begin
+          wb_claimed[slot] = 1'b1;
+          wb_valid[slot]    <= 1'b1;
+          wb_line[slot]     <= vline;
+          wb_acked[slot]    <= 1'b0;
+          wb_ready_at[slot] <= cycle + 1 + ready_delay;
+          wb_ack_at[slot]   <= cycle + 1 + ready_delay + ack_delay;
+          wb_data[slot]     <= read_line(vway, vset);
+        end
+      end else if (line_state[vset][vway].mesi != MesiI && !read_pending(vset, vway, cycle)) begin
+        data_q[vway][{vset, 2'd0}] <= {$urandom, $urandom, $urandom, $urandom};
+      end
+      line_state[vset][vway] <= '0;
+      cooldown[vset][vway] = 6;
+    end
+
     for (int s = 0; s < NumSets; s++) begin
       for (int w = 0; w < NumWays; w++) if (cooldown[s][w] > 0) cooldown[s][w]--;
     end
@@ -892,15 +973,33 @@ module tb_snoop;
       end
     end
 
-    // next drain in d2, sometimes aimed at the snoop that enters s1
+    // next drain in d2, sometimes aimed at the snoop that enters s1, and next victim
+    // invalidation, often of the way of that drain, of another way of its set or of the
+    // same way in another set
     d2_intent <= 1'b0;
     d2_tx_intent <= chance(tx_rate * 2);
+    victim_inval_valid <= 1'b0;
     if (snp_valid && chance(d2_snoop_rate)) begin
       int w = find_way(snp.addr, state);
       if (w >= 0 && state.mesi inside {MesiE, MesiM}) begin
         d2_intent <= 1'b1;
         d2_set    <= line_set(snp.addr);
         d2_way    <= WayWidth'(w);
+        if (chance(inval_snoop_rate)) begin
+          logic [SetWidth-1:0] vset = line_set(snp.addr);
+          int vway = w;
+          case ($urandom % 4)
+            2: vway = (w + 1 + int'($urandom % (NumWays - 1))) % NumWays;
+            3: vset = vset + SetWidth'(1 + $urandom % (NumSets - 1));
+            default: ;
+          endcase
+          if (inval_allowed(vset, vway)) begin
+            inval_aimed = 1'b1;
+            victim_inval_valid <= 1'b1;
+            victim_inval_set   <= vset;
+            victim_inval_way   <= WayWidth'(vway);
+          end
+        end
       end
     end else if (chance(drain_rate)) begin
       line_t line;
@@ -908,6 +1007,17 @@ module tb_snoop;
         d2_intent <= 1'b1;
         d2_set    <= line_set(line);
         d2_way    <= WayWidth'(find_way(line, state));
+      end
+    end
+    if (!inval_aimed && chance(inval_rate)) begin
+      line_t line;
+      if (pick_present(line, 1'b0)) begin
+        int w = find_way(line, state);
+        if (inval_allowed(line_set(line), w)) begin
+          victim_inval_valid <= 1'b1;
+          victim_inval_set   <= line_set(line);
+          victim_inval_way   <= WayWidth'(w);
+        end
       end
     end
     d2_row  <= RowSelWidth'($urandom);
@@ -1061,6 +1171,13 @@ module tb_snoop;
     drain_all(2000);
   endtask
 
+  typedef enum int {
+    InvalNone,
+    InvalSameWay,
+    InvalOtherWay,
+    InvalOtherSet
+  } dir_inval_e;
+
   // Directed snoops. The line and its set are placed at a negedge, the snoop
   // is driven for one cycle, and the inputs of its S1 cycle are set at the
   // next negedge. The outcome is checked against the expected values given
@@ -1082,6 +1199,7 @@ module tb_snoop;
     bit          d1_tx;
     bit          d2;
     bit          d2_tx;
+    dir_inval_e  inval;
   } dir_setup_t;
 
   int dir_cases = 0;
@@ -1104,6 +1222,7 @@ module tb_snoop;
     c.d1_tx = 1'b0;
     c.d2 = 1'b0;
     c.d2_tx = 1'b0;
+    c.inval = InvalNone;
     return c;
   endfunction
 
@@ -1175,6 +1294,9 @@ module tb_snoop;
     d2_tx_intent   = c.d2_tx;
     d2_row         = 2'd1;
     d2_data        = {$urandom, $urandom, $urandom, $urandom};
+    victim_inval_valid = c.inval != InvalNone;
+    victim_inval_set   = c.inval == InvalOtherSet ? set + 1'b1 : set;
+    victim_inval_way   = WayWidth'(c.inval == InvalOtherWay ? way + 1 : way);
     if (tx_gang_clear !== c.gang_clear)
       fail($sformatf("directed %s: gang clear not lined up", name));
     // in S1 the pending flag reads the state flops and the signature only,
@@ -1185,10 +1307,11 @@ module tb_snoop;
       fail($sformatf("directed %s: conflict pending %b in S1", name, conflict_pending));
     end
 
-    // expected data, with the row that the drain in d2 writes at this edge
+    // expected data, with the row that the drain in d2 writes at this edge unless the
+    // victim invalidation cancels it
     if (exp_from_line) begin
       expect_data = read_line(way, set);
-      if (c.d2) expect_data[RowBits+:RowBits] = d2_data;
+      if (c.d2 && c.inval != InvalSameWay) expect_data[RowBits+:RowBits] = d2_data;
     end else if (slot >= 0) begin
       expect_data = wb_data[slot];
     end
@@ -1251,8 +1374,13 @@ module tb_snoop;
     int saved_clean = clean_rate;
     int saved_drain = drain_rate;
     int saved_starve = starve_rate;
+    int saved_inval = inval_rate;
+    int saved_inval_snoop = inval_snoop_rate;
     $display("phase directed");
     issue_on = 1'b0;
+    directed_on = 1'b1;
+    inval_rate = 0;
+    inval_snoop_rate = 0;
     d1_rate = 0;
     d2_snoop_rate = 0;
     victim_rate = 0;
@@ -1349,6 +1477,40 @@ module tb_snoop;
     c.d1 = 1'b1;
     dir_snoop("inval with a plain drain in D1", c, MesiI, 0, 0, 0);
 
+    // a victim invalidation of the way in S1 cancels the queued drain, which then
+    // makes the line neither M nor W
+    c = dir_blank(SnpShared, MesiE);
+    c.d2 = 1'b1;
+    c.inval = InvalSameWay;
+    dir_snoop("shared on E with a queued drain and a victim invalidation of its way", c, MesiS,
+              0, 0, 0);
+    c = dir_blank(SnpInval, MesiE);
+    c.d2 = 1'b1;
+    c.inval = InvalSameWay;
+    dir_snoop("inval on E with a queued drain and a victim invalidation of its way", c, MesiI, 0,
+              0, 0);
+    c = dir_blank(SnpShared, MesiE);
+    c.d2 = 1'b1;
+    c.d2_tx = 1'b1;
+    c.inval = InvalSameWay;
+    dir_snoop("shared on E with a transactional queued drain and a victim invalidation", c,
+              MesiS, 0, 0, 0);
+    c = dir_blank(SnpShared, MesiM);
+    c.d2 = 1'b1;
+    c.inval = InvalSameWay;
+    dir_snoop("shared on M with a queued drain and a victim invalidation of its way", c, MesiS,
+              1, 1, 0);
+    c = dir_blank(SnpShared, MesiE);
+    c.d2 = 1'b1;
+    c.inval = InvalOtherWay;
+    dir_snoop("shared on E with a queued drain and a victim invalidation of another way", c,
+              MesiS, 1, 1, 0);
+    c = dir_blank(SnpShared, MesiE);
+    c.d2 = 1'b1;
+    c.inval = InvalOtherSet;
+    dir_snoop("shared on E with a queued drain and a victim invalidation in another set", c,
+              MesiS, 1, 1, 0);
+
     // signature, which the base build ignores
     c = dir_blank(SnpShared, MesiI);
     c.sig = 1'b1;
@@ -1385,6 +1547,9 @@ module tb_snoop;
     clean_rate = saved_clean;
     drain_rate = saved_drain;
     starve_rate = saved_starve;
+    inval_rate = saved_inval;
+    inval_snoop_rate = saved_inval_snoop;
+    directed_on = 1'b0;
     $display("directed cases %0d", dir_cases);
   endtask
 
@@ -1505,8 +1670,10 @@ module tb_snoop;
     dat_ready_rate = 70;
     starve_rate = 2;
     tx_rate = 20;
+    inval_snoop_rate = 80;
     run_phase("transactional", Cycles / 4);
     tx_rate = 0;
+    inval_snoop_rate = 30;
 
     directed_phase();
 
@@ -1538,6 +1705,9 @@ module tb_snoop;
         "back to back %0d, starved cycles %0d, fills held by busy ways %0d, data stalls %0d, late responses %0d, acks %0d",
         cov_back_to_back, cov_starve_hold, cov_busy_block, cov_dat_stall, cov_rsp_late,
         cov_comp_acks);
+    $display(
+        "queued drain in s1 with a victim invalidation: of its way on E %0d, on M %0d, transactional %0d, of another way or set %0d",
+        cov_inval_e, cov_inval_m, cov_inval_tx, cov_inval_beside);
 
     if (cov_m_shared < 20 || cov_m_inval < 20 || cov_e_shared < 20 || cov_e_inval < 20 ||
         cov_s_shared < 20 || cov_s_inval < 20 || cov_wb_src < 20 || cov_absent < 20 ||
@@ -1545,7 +1715,8 @@ module tb_snoop;
         cov_starve_hold < 100 || cov_busy_block < 5 || cov_dat_stall < 100 ||
         cov_clean_copy_hit < 5 || (SigBuild && cov_sig_shared < 5) || cov_wb_queue < 5 || cov_comp_acks < 100 || cov_commit_mask < 1 ||
         cov_d1_tx < 5 || cov_d2_tx < 5 || cov_d1_m_data < 1 || cov_gang_mask < 1 ||
-        cov_load_match < 5) begin
+        cov_load_match < 5 || cov_inval_e < 1 || cov_inval_m < 1 || cov_inval_tx < 1 ||
+        cov_inval_beside < 1) begin
       fail("a listed case was not reached");
     end
 
