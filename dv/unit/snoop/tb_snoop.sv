@@ -51,6 +51,7 @@ module tb_snoop;
   logic            [DataMacroAddrWidth-1:0]              snp_data_row;
   logic            [           RowBits-1:0]              snp_data_rdata;
   logic            [           NumWays-1:0]              snp_resv_ways;
+  logic            [           NumWays-1:0]              fill_resv_ways;
   logic                                                  dr_d1_valid;
   line_t                                                 dr_d1_line;
   logic                                                  dr_d1_tx;
@@ -83,9 +84,6 @@ module tb_snoop;
   logic            [          SetWidth-1:0]              victim_set;
   logic            [           NumWays-1:0]              victim_busy_ways;
   logic                                                  victim_busy_any;
-  logic                                                  victim_inval_valid;
-  logic            [          SetWidth-1:0]              victim_inval_set;
-  logic            [          WayWidth-1:0]              victim_inval_way;
   logic                                                  sig_hit;
   logic                                                  tx_commit;
   logic                                                  tx_gang_clear;
@@ -97,73 +95,71 @@ module tb_snoop;
   adl_snoop #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .link_up_i           (link_up),
-      .snp_valid_i         (snp_valid),
-      .snp_i               (snp),
-      .snp_credit_o        (snp_credit),
-      .rsp_valid_o         (rsp_valid),
-      .rsp_o               (rsp),
-      .rsp_credit_i        (rsp_credit),
-      .snp_state_set_o     (snp_state_set),
-      .snp_state_i         (snp_state),
-      .snp_tag_req_o       (snp_tag_req),
-      .snp_tag_set_o       (snp_tag_set),
-      .snp_tag_line_o      (snp_tag_line),
-      .snp_tag_hit_way_i   (snp_tag_hit_way),
-      .snp_update_valid_o  (snp_update_valid),
-      .snp_update_set_o    (snp_update_set),
-      .snp_update_way_o    (snp_update_way),
-      .snp_update_state_o  (snp_update_state),
-      .tag_starved_i       (tag_starved),
-      .snp_data_req_o      (snp_data_req),
-      .snp_data_way_o      (snp_data_way),
-      .snp_data_row_o      (snp_data_row),
-      .snp_data_rdata_i    (snp_data_rdata),
-      .snp_resv_ways_o     (snp_resv_ways),
-      .dr_d1_valid_i       (dr_d1_valid),
-      .dr_d1_line_i        (dr_d1_line),
-      .dr_d1_tx_i          (dr_d1_tx),
-      .dr_q_valid_i        ({3'b000, dr_d2_valid}),
-      .dr_q_line_i         ({{3 * LineAddrWidth{1'b0}}, dr_d2_line}),
-      .dr_q_tx_i           ({3'b000, dr_d2_tx}),
-      .ld_c1_tx_valid_i    (ld_c1_tx_valid),
-      .ld_c1_line_i        (ld_c1_line),
-      .ld_c2_tx_valid_i    (ld_c2_tx_valid),
-      .ld_c2_line_i        (ld_c2_line),
-      .snp_s2_valid_o      (snp_s2_valid),
-      .snp_s2_set_o        (snp_s2_set),
-      .snp_s2_way_o        (snp_s2_way),
-      .snp_s2_inval_o      (snp_s2_inval),
-      .snp_miss_valid_o    (snp_miss_valid),
-      .snp_miss_line_o     (snp_miss_line),
-      .snp_wb_hit_i        (snp_wb_hit),
-      .snp_wb_id_i         (snp_wb_id),
-      .snp_mshr_hit_i      (snp_mshr_hit),
-      .snp_wb_rd_id_o      (snp_wb_rd_id),
-      .snp_wb_rd_data_i    (snp_wb_rd_data),
-      .snp_wb_rd_ready_i   (snp_wb_rd_ready),
-      .snp_wb_hold_o       (snp_wb_hold),
-      .snp_dat_valid_o     (snp_dat_valid),
-      .snp_dat_o           (snp_dat),
-      .snp_dat_ready_i     (snp_dat_ready),
-      .comp_ack_valid_i    (comp_ack_valid),
-      .comp_ack_id_i       (comp_ack_id),
-      .comp_ack_ready_o    (comp_ack_ready),
-      .victim_set_i        (victim_set),
-      .victim_busy_ways_o  (victim_busy_ways),
-      .victim_busy_any_o   (victim_busy_any),
-      .victim_inval_valid_i(victim_inval_valid),
-      .victim_inval_set_i  (victim_inval_set),
-      .victim_inval_way_i  (victim_inval_way),
-      .sig_hit_i           (sig_hit),
-      .tx_commit_i         (tx_commit),
-      .tx_gang_clear_i     (tx_gang_clear),
-      .conflict_valid_o    (conflict_valid),
-      .conflict_cause_o    (conflict_cause),
-      .conflict_line_o     (conflict_line),
-      .conflict_pending_o  (conflict_pending)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .link_up_i         (link_up),
+      .snp_valid_i       (snp_valid),
+      .snp_i             (snp),
+      .snp_credit_o      (snp_credit),
+      .rsp_valid_o       (rsp_valid),
+      .rsp_o             (rsp),
+      .rsp_credit_i      (rsp_credit),
+      .snp_state_set_o   (snp_state_set),
+      .snp_state_i       (snp_state),
+      .snp_tag_req_o     (snp_tag_req),
+      .snp_tag_set_o     (snp_tag_set),
+      .snp_tag_line_o    (snp_tag_line),
+      .snp_tag_hit_way_i (snp_tag_hit_way),
+      .snp_update_valid_o(snp_update_valid),
+      .snp_update_set_o  (snp_update_set),
+      .snp_update_way_o  (snp_update_way),
+      .snp_update_state_o(snp_update_state),
+      .tag_starved_i     (tag_starved),
+      .snp_data_req_o    (snp_data_req),
+      .snp_data_way_o    (snp_data_way),
+      .snp_data_row_o    (snp_data_row),
+      .snp_data_rdata_i  (snp_data_rdata),
+      .snp_resv_ways_o   (snp_resv_ways),
+      .fill_resv_ways_i  (fill_resv_ways),
+      .dr_d1_valid_i     (dr_d1_valid),
+      .dr_d1_line_i      (dr_d1_line),
+      .dr_d1_tx_i        (dr_d1_tx),
+      .dr_q_valid_i      ({3'b000, dr_d2_valid}),
+      .dr_q_line_i       ({{3 * LineAddrWidth{1'b0}}, dr_d2_line}),
+      .dr_q_tx_i         ({3'b000, dr_d2_tx}),
+      .ld_c1_tx_valid_i  (ld_c1_tx_valid),
+      .ld_c1_line_i      (ld_c1_line),
+      .ld_c2_tx_valid_i  (ld_c2_tx_valid),
+      .ld_c2_line_i      (ld_c2_line),
+      .snp_s2_valid_o    (snp_s2_valid),
+      .snp_s2_set_o      (snp_s2_set),
+      .snp_s2_way_o      (snp_s2_way),
+      .snp_s2_inval_o    (snp_s2_inval),
+      .snp_miss_valid_o  (snp_miss_valid),
+      .snp_miss_line_o   (snp_miss_line),
+      .snp_wb_hit_i      (snp_wb_hit),
+      .snp_wb_id_i       (snp_wb_id),
+      .snp_mshr_hit_i    (snp_mshr_hit),
+      .snp_wb_rd_id_o    (snp_wb_rd_id),
+      .snp_wb_rd_data_i  (snp_wb_rd_data),
+      .snp_wb_rd_ready_i (snp_wb_rd_ready),
+      .snp_wb_hold_o     (snp_wb_hold),
+      .snp_dat_valid_o   (snp_dat_valid),
+      .snp_dat_o         (snp_dat),
+      .snp_dat_ready_i   (snp_dat_ready),
+      .comp_ack_valid_i  (comp_ack_valid),
+      .comp_ack_id_i     (comp_ack_id),
+      .comp_ack_ready_o  (comp_ack_ready),
+      .victim_set_i      (victim_set),
+      .victim_busy_ways_o(victim_busy_ways),
+      .victim_busy_any_o (victim_busy_any),
+      .sig_hit_i         (sig_hit),
+      .tx_commit_i       (tx_commit),
+      .tx_gang_clear_i   (tx_gang_clear),
+      .conflict_valid_o  (conflict_valid),
+      .conflict_cause_o  (conflict_cause),
+      .conflict_line_o   (conflict_line),
+      .conflict_pending_o(conflict_pending)
   );
 
   // test knobs, changed by the phases below
@@ -175,8 +171,10 @@ module tb_snoop;
   int drain_rate = 20;
   int fill_rate = 20;
   int victim_rate = 10;
-  int inval_rate = 3;
-  int inval_snoop_rate = 30;
+  int resv_rate = 10;
+  int evict_rate = 3;
+  int resv_snoop_rate = 40;
+  int evict_snoop_rate = 10;
   int clean_rate = 5;
   int tx_rate = 0;
   int d1_rate = 30;
@@ -218,7 +216,9 @@ module tb_snoop;
   assign snp_data_rdata = rdata_q;
   assign snp_state = line_state[snp_state_set];
 
-  // pipe model: a drain in d2 whose write is granted, cancelled by s2 and by a state change
+  // Pipe model: a queued drain, shown in slot 0 and cancelled by s2 and by a state change.
+  // It writes at the end of its cycle unless the fill engine holds its way, and then stays
+  // queued.
   logic                   d2_intent;
   logic [   SetWidth-1:0] d2_set;
   logic [   WayWidth-1:0] d2_way;
@@ -232,6 +232,21 @@ module tb_snoop;
                        !(snp_s2_valid && snp_s2_set == d2_set && snp_s2_way == d2_way);
   assign dr_d2_tx = d2_tx_intent &&
                     !(line_state[d2_set][d2_way].mesi == MesiM && !line_state[d2_set][d2_way].w);
+
+  // Fill engine model. It takes at most one way a cycle. A victim's way is held in its
+  // judging cycle and in its invalidation cycle, in which the first row of a clean victim's
+  // new line is written. An S victim has no judging cycle. In other cycles a way is taken
+  // at random, standing for fill writes and copy reads that leave the modelled lines alone.
+  typedef enum int {
+    EvictIdle,
+    EvictJudge,
+    EvictInval
+  } evict_phase_e;
+
+  evict_phase_e        evict_phase;
+  logic [SetWidth-1:0] evict_set;
+  logic [WayWidth-1:0] evict_way;
+  bit                  evict_dirty;
 
   // write-back buffer model
   logic       wb_valid   [WbEntries];
@@ -288,7 +303,7 @@ module tb_snoop;
   bit                         link_seen;
   int                         link_cycle;
 
-  // coverage of the cases the brief lists
+  // coverage of the listed cases
   int cov_m_shared, cov_m_inval, cov_e_shared, cov_e_inval, cov_s_shared, cov_s_inval;
   int cov_wb_src, cov_absent, cov_d2_match, cov_w_hit, cov_conflict, cov_commit_mask;
   int cov_back_to_back, cov_starve_hold, cov_busy_block, cov_dat_stall, cov_rsp_late;
@@ -297,7 +312,8 @@ module tb_snoop;
   logic [SetWidth-1:0] busy_set_q = '0;
   bit line_read_q1;
   int cov_sig_shared;
-  int cov_inval_e, cov_inval_m, cov_inval_tx, cov_inval_beside;
+  int cov_resv_e, cov_resv_m, cov_resv_tx, cov_resv_beside, cov_resv_judge, cov_resv_inval;
+  int cov_resv_judge_busy;
   int cov_d1_tx, cov_d2_tx, cov_d1_m_data, cov_gang_mask, cov_load_match;
   bit starved_prev, link_prev;
   int
@@ -355,13 +371,16 @@ module tb_snoop;
     return 1'b0;
   endfunction
 
-  // The fill engine invalidates a valid line without W, and never a way that a snoop
-  // decided to read two or more cycles before the invalidation and still reads. A dirty
-  // victim needs a free write-back entry and none of its line.
-  function automatic bit inval_allowed(input logic [SetWidth-1:0] set, input int way);
+  // A victim chosen at this edge is judged in the next cycle. The fill engine takes a valid
+  // line without W (in adl-base without R either), and never a way that a snoop decided to
+  // read in this cycle or earlier and still reads. A dirty victim needs a free write-back
+  // entry and none of its line.
+  function automatic bit evict_allowed(input logic [SetWidth-1:0] set, input int way);
     adl_line_state_t state = line_state[set][way];
     line_t line = {tag_q[set][way], set};
-    if (state.mesi == MesiI || state.w || read_pending(set, way, cycle - 1)) return 1'b0;
+    if (state.mesi == MesiI || state.w || (state.r && !SigBuild) || read_pending(set, way, cycle))
+      return 1'b0;
+    if (evict_phase != EvictIdle && evict_set == set && int'(evict_way) == way) return 1'b0;
     if (state.mesi == MesiM) begin
       if (wb_any(line) >= 0) return 1'b0;
       for (int e = 0; e < WbEntries; e++) if (!wb_valid[e]) return 1'b1;
@@ -403,6 +422,8 @@ module tb_snoop;
       comp_ack_valid <= 1'b0;
       d2_intent      <= 1'b0;
       tag_starved    <= 1'b0;
+      fill_resv_ways <= '0;
+      evict_phase    <= EvictIdle;
       hn_credits        = 0;
       outstanding       = 0;
       rsp_credits_given = 0;
@@ -489,7 +510,7 @@ module tb_snoop;
         bit shared = sb_op[id] == SnpShared;
         bit visible = !tx_commit && !tx_gang_clear;
         bit d2_match;
-        bit d2_cancelled;
+        bit fill_way;
         bit d2_tx;
         bit d1_tx;
         bit w_line;
@@ -505,18 +526,22 @@ module tb_snoop;
           fail("s1 line outputs do not carry the snoop line");
         end
         way = find_way(line, state);
-        // the victim invalidation of this cycle cancels the queued drains of its set and way
-        d2_cancelled = way >= 0 && victim_inval_valid && victim_inval_set == line_set(line) &&
-                       int'(victim_inval_way) == way;
-        d2_match = dr_d2_valid && dr_d2_line == line && !d2_cancelled;
+        // no queued write issues on a way that the fill engine holds, and S2 cancels the
+        // queued drain after this cycle, so the drain makes the line neither M nor W
+        fill_way = way >= 0 && fill_resv_ways[way];
+        d2_match = dr_d2_valid && dr_d2_line == line && !fill_way;
         if (way >= 0 && dr_d2_valid && dr_d2_line == line && !directed_on) begin
-          if (d2_cancelled) begin
-            if (state.mesi == MesiM) cov_inval_m++;
-            else cov_inval_e++;
-            if (dr_d2_tx && visible && !state.w) cov_inval_tx++;
-          end else if (victim_inval_valid && (victim_inval_set == line_set(line) ||
-                                              int'(victim_inval_way) == way)) begin
-            cov_inval_beside++;
+          if (fill_way) begin
+            if (state.mesi == MesiM) cov_resv_m++;
+            else cov_resv_e++;
+            if (dr_d2_tx && visible && !state.w) cov_resv_tx++;
+            if (state.mesi == MesiE && evict_set == line_set(line) && int'(evict_way) == way) begin
+              if (evict_phase == EvictJudge) cov_resv_judge++;
+              if (evict_phase == EvictJudge && snp_data_req) cov_resv_judge_busy++;
+              if (evict_phase == EvictInval) cov_resv_inval++;
+            end
+          end else if (fill_resv_ways != '0) begin
+            cov_resv_beside++;
           end
         end
         d2_tx = d2_match && dr_d2_tx;
@@ -799,7 +824,12 @@ module tb_snoop;
     logic [SetWidth-1:0] set;
     adl_line_state_t state;
     bit wb_claimed[WbEntries];
-    bit inval_aimed = 1'b0;
+    bit d2_held;
+    bit d2_new = 1'b0;
+    evict_phase_e evict_next = EvictIdle;
+    int resv_way = -1;
+    bit evict_busy = evict_phase != EvictIdle;
+    line_t evict_line = {tag_q[evict_set][evict_way], evict_set};
     int ready_delay = $urandom % 12;
     int ack_delay = $urandom % 20;
     for (int e = 0; e < WbEntries; e++) wb_claimed[e] = wb_valid[e];
@@ -810,9 +840,27 @@ module tb_snoop;
     end
     if (snp_data_req) rdata_q <= data_q[snp_data_way][snp_data_row];
 
+    // dirty victim copied into the entry kept for it at the judgement
+    if (evict_phase == EvictInval && evict_dirty) begin
+      int slot = -1;
+      for (int e = 0; e < WbEntries; e++) if (!wb_claimed[e] && slot < 0) slot = e;
+      if (slot < 0) begin
+        fail("no write-back entry for a judged dirty victim");
+      end else begin
+        wb_claimed[slot] = 1'b1;
+        cov_wb_entries++;
+        wb_valid[slot]    <= 1'b1;
+        wb_line[slot]     <= evict_line;
+        wb_acked[slot]    <= 1'b0;
+        wb_ready_at[slot] <= cycle + 1 + ready_delay;
+        wb_ack_at[slot]   <= cycle + 1 + ready_delay + ack_delay;
+        wb_data[slot]     <= read_line(int'(evict_way), evict_set);
+      end
+    end
+
     // state writes in rising priority, so the snoop update lands last
-    if (dr_d2_valid && !(victim_inval_valid && victim_inval_set == d2_set &&
-                         victim_inval_way == d2_way)) begin
+    d2_held = dr_d2_valid && fill_resv_ways[d2_way];
+    if (dr_d2_valid && !d2_held) begin
       line_state[d2_set][d2_way].mesi  <= MesiM;
       data_q[d2_way][{d2_set, d2_row}] <= d2_data;
       if (dr_d2_tx) line_state[d2_set][d2_way].w <= 1'b1;
@@ -824,7 +872,7 @@ module tb_snoop;
       int w = $urandom % NumWays;
       if (line_state[set][w].mesi != MesiI && !victim_busy_ways[w] &&
           !(d2_intent && d2_set == set && d2_way == WayWidth'(w)) &&
-          !(victim_inval_valid && victim_inval_set == set && victim_inval_way == WayWidth'(w))) begin
+          !(evict_busy && evict_set == set && evict_way == WayWidth'(w))) begin
         line_t line = {tag_q[set][w], set};
         bit ok = 1'b1;
         if (line_state[set][w].mesi == MesiM) begin
@@ -877,9 +925,7 @@ module tb_snoop;
     // clean copy of a dirty line; the line stays dirty
     if (chance(clean_rate)) begin
       line_t line;
-      if (pick_present(line, 1'b1) && wb_any(line) < 0 &&
-          !(victim_inval_valid && line == {tag_q[victim_inval_set][victim_inval_way],
-                                           victim_inval_set})) begin
+      if (pick_present(line, 1'b1) && wb_any(line) < 0 && !(evict_busy && line == evict_line)) begin
         int slot = -1;
         int w = find_way(line, state);
         for (int e = 0; e < WbEntries; e++) if (!wb_claimed[e] && slot < 0) slot = e;
@@ -900,7 +946,7 @@ module tb_snoop;
     if (chance(tx_rate)) begin
       line_t line;
       bit write_bit = chance(50);
-      if (pick_present(line, write_bit)) begin
+      if (pick_present(line, write_bit) && !(write_bit && evict_busy && line == evict_line)) begin
         int w = find_way(line, state);
         if (write_bit) line_state[line_set(line)][w].w <= 1'b1;
         else line_state[line_set(line)][w].r <= 1'b1;
@@ -928,30 +974,19 @@ module tb_snoop;
       end
     end
 
-    // The victim invalidation lands last, as in the tag array. The fill engine writes the
-    // new line's first row into a clean victim's way in the same cycle, unless a snoop
-    // still has to read that way, and copies a dirty victim to the write-back buffer.
-    if (victim_inval_valid) begin
-      logic [SetWidth-1:0] vset = victim_inval_set;
-      int vway = int'(victim_inval_way);
-      line_t vline = {tag_q[vset][vway], vset};
-      if (line_state[vset][vway].mesi == MesiM) begin
-        int slot = -1;
-        for (int e = 0; e < WbEntries; e++) if (!wb_claimed[e] && slot < 0) slot = e;
-        if (slot >= 0 && wb_any(vline) < 0) begin
-          wb_claimed[slot] = 1'b1;
-          wb_valid[slot]    <= 1'b1;
-          wb_line[slot]     <= vline;
-          wb_acked[slot]    <= 1'b0;
-          wb_ready_at[slot] <= cycle + 1 + ready_delay;
-          wb_ack_at[slot]   <= cycle + 1 + ready_delay + ack_delay;
-          wb_data[slot]     <= read_line(vway, vset);
-        end
-      end else if (line_state[vset][vway].mesi != MesiI && !read_pending(vset, vway, cycle)) begin
-        data_q[vway][{vset, 2'd0}] <= {$urandom, $urandom, $urandom, $urandom};
+    // The eviction lands last, as in the tag array, and a clean victim's way takes the
+    // first row of the new line with it. The row is written whatever a snoop in S1 decided
+    // since the judgement, as the fill engine does, so a snoop that takes a clean victim
+    // as M reads the new row.
+    if (evict_phase == EvictInval) begin
+      if (!fill_resv_ways[evict_way]) begin
+        fail("victim invalidated in a way the fill engine does not hold");
       end
-      line_state[vset][vway] <= '0;
-      cooldown[vset][vway] = 6;
+      if (!evict_dirty) begin
+        data_q[evict_way][{evict_set, 2'd0}] <= {$urandom, $urandom, $urandom, $urandom};
+      end
+      line_state[evict_set][evict_way] <= '0;
+      cooldown[evict_set][evict_way] = 6;
     end
 
     for (int s = 0; s < NumSets; s++) begin
@@ -973,55 +1008,81 @@ module tb_snoop;
       end
     end
 
-    // next drain in d2, sometimes aimed at the snoop that enters s1, and next victim
-    // invalidation, often of the way of that drain, of another way of its set or of the
-    // same way in another set
-    d2_intent <= 1'b0;
-    d2_tx_intent <= chance(tx_rate * 2);
-    victim_inval_valid <= 1'b0;
-    if (snp_valid && chance(d2_snoop_rate)) begin
+    // Fill engine of the next cycle. A judged victim is invalidated unless it is given up,
+    // as a dirty one is while a snoop of its line is in S1, without a free write-back entry
+    // or beside a clean copy of its line.
+    if (evict_phase == EvictJudge) begin
+      adl_line_state_t judged = line_state[evict_set][evict_way];
+      bit dirty = judged.mesi == MesiM;
+      bit slot_free = 1'b0;
+      for (int e = 0; e < WbEntries; e++) slot_free |= !wb_claimed[e];
+      if (judged.mesi != MesiI && !judged.w && !(judged.r && !SigBuild) &&
+          !(dirty && ((snp_miss_valid && snp_miss_line == evict_line) || !slot_free ||
+                      wb_any(evict_line) >= 0))) begin
+        evict_next  = EvictInval;
+        evict_dirty <= dirty;
+        resv_way    = int'(evict_way);
+      end
+    end
+
+    // Next queued drain: one aimed at the snoop that enters S1, often with a fill access in
+    // that cycle, which is the judging cycle of the line, a hold of its way or another way.
+    // Otherwise a held drain stays queued, or a present line is drained.
+    d2_intent <= d2_held;
+    if (snp_valid && (chance(d2_snoop_rate) ||
+                      (evict_next == EvictInval && snp.addr == evict_line))) begin
       int w = find_way(snp.addr, state);
       if (w >= 0 && state.mesi inside {MesiE, MesiM}) begin
-        d2_intent <= 1'b1;
-        d2_set    <= line_set(snp.addr);
-        d2_way    <= WayWidth'(w);
-        if (chance(inval_snoop_rate)) begin
-          logic [SetWidth-1:0] vset = line_set(snp.addr);
-          int vway = w;
+        d2_new = 1'b1;
+        d2_set <= line_set(snp.addr);
+        d2_way <= WayWidth'(w);
+        if (evict_next == EvictIdle && chance(resv_snoop_rate)) begin
           case ($urandom % 4)
-            2: vway = (w + 1 + int'($urandom % (NumWays - 1))) % NumWays;
-            3: vset = vset + SetWidth'(1 + $urandom % (NumSets - 1));
-            default: ;
+            0, 1: begin
+              // a dirty victim is not judged while a snoop of its line is in S1
+              resv_way = w;
+              if (state.mesi == MesiE && evict_allowed(line_set(snp.addr), w)) begin
+                evict_next = EvictJudge;
+                evict_set <= line_set(snp.addr);
+                evict_way <= WayWidth'(w);
+              end
+            end
+            2: resv_way = w;
+            default: resv_way = (w + 1 + int'($urandom % (NumWays - 1))) % NumWays;
           endcase
-          if (inval_allowed(vset, vway)) begin
-            inval_aimed = 1'b1;
-            victim_inval_valid <= 1'b1;
-            victim_inval_set   <= vset;
-            victim_inval_way   <= WayWidth'(vway);
-          end
         end
       end
-    end else if (chance(drain_rate)) begin
+    end else if (!d2_held && chance(drain_rate)) begin
       line_t line;
       if (pick_present(line, 1'b0)) begin
-        d2_intent <= 1'b1;
-        d2_set    <= line_set(line);
-        d2_way    <= WayWidth'(find_way(line, state));
+        d2_new = 1'b1;
+        d2_set <= line_set(line);
+        d2_way <= WayWidth'(find_way(line, state));
       end
     end
-    if (!inval_aimed && chance(inval_rate)) begin
+    if (d2_new) begin
+      d2_intent    <= 1'b1;
+      d2_tx_intent <= chance(tx_rate * 2);
+      d2_row       <= RowSelWidth'($urandom);
+      d2_data      <= {$urandom, $urandom, $urandom, $urandom};
+    end
+
+    // otherwise a victim of a random line, an S victim without a judging cycle, or a random way
+    if (evict_next == EvictIdle && resv_way < 0) begin
       line_t line;
-      if (pick_present(line, 1'b0)) begin
+      if (chance(evict_rate) && pick_present(line, 1'b0)) begin
         int w = find_way(line, state);
-        if (inval_allowed(line_set(line), w)) begin
-          victim_inval_valid <= 1'b1;
-          victim_inval_set   <= line_set(line);
-          victim_inval_way   <= WayWidth'(w);
+        if (evict_allowed(line_set(line), w)) begin
+          evict_next = state.mesi == MesiS ? EvictInval : EvictJudge;
+          evict_set   <= line_set(line);
+          evict_way   <= WayWidth'(w);
+          evict_dirty <= 1'b0;
+          resv_way    = w;
         end
+      end else if (chance(resv_rate)) begin
+        resv_way = int'($urandom % NumWays);
       end
     end
-    d2_row  <= RowSelWidth'($urandom);
-    d2_data <= {$urandom, $urandom, $urandom, $urandom};
 
     // other pipe and miss inputs, the victim set often on a snooped set
     begin
@@ -1103,8 +1164,22 @@ module tb_snoop;
         snp.req_tx <= chance(50);
         snp.addr   <= line;
         hn_credits--;
+        // the fill engine sometimes judges the line in its acceptance cycle, so that its S1
+        // is the invalidation cycle
+        if (evict_next == EvictIdle && resv_way < 0 && chance(evict_snoop_rate)) begin
+          int w = find_way(line, state);
+          if (w >= 0 && state.mesi inside {MesiE, MesiM} && evict_allowed(line_set(line), w)) begin
+            evict_next = EvictJudge;
+            evict_set <= line_set(line);
+            evict_way <= WayWidth'(w);
+            resv_way  = w;
+          end
+        end
       end
     end
+
+    evict_phase    <= evict_next;
+    fill_resv_ways <= resv_way >= 0 ? NumWays'(1) << resv_way : '0;
   endtask
 
   task automatic init_cache();
@@ -1171,12 +1246,15 @@ module tb_snoop;
     drain_all(2000);
   endtask
 
+  // fill engine access in the S1 cycle: none, a hold of the hit way or of another way, or
+  // the judging or the invalidation cycle of the line as a victim
   typedef enum int {
-    InvalNone,
-    InvalSameWay,
-    InvalOtherWay,
-    InvalOtherSet
-  } dir_inval_e;
+    ResvNone,
+    ResvHitWay,
+    ResvOtherWay,
+    ResvJudge,
+    ResvInval
+  } dir_resv_e;
 
   // Directed snoops. The line and its set are placed at a negedge, the snoop
   // is driven for one cycle, and the inputs of its S1 cycle are set at the
@@ -1199,7 +1277,8 @@ module tb_snoop;
     bit          d1_tx;
     bit          d2;
     bit          d2_tx;
-    dir_inval_e  inval;
+    dir_resv_e   resv;
+    bit          busy_port;
   } dir_setup_t;
 
   int dir_cases = 0;
@@ -1222,7 +1301,8 @@ module tb_snoop;
     c.d1_tx = 1'b0;
     c.d2 = 1'b0;
     c.d2_tx = 1'b0;
-    c.inval = InvalNone;
+    c.resv = ResvNone;
+    c.busy_port = 1'b0;
     return c;
   endfunction
 
@@ -1233,16 +1313,20 @@ module tb_snoop;
     int way = 2;
     int waited;
     logic [SetWidth-1:0] set;
+    logic [SetWidth-1:0] busy_set;
     line_t line;
     line_data_t expect_data;
     bit seen_rsp = 1'b0;
     bit seen_dat = 1'b0;
 
     // a commit left over from the random phases would clear the R and W set up below
-    while (outstanding != 0 || hn_credits == 0 || tx_commit || tx_gang_clear) @(posedge clk);
+    while (outstanding != 0 || hn_credits < 2 || tx_commit || tx_gang_clear ||
+           evict_phase != EvictIdle)
+      @(posedge clk);
     @(negedge clk);
     dir_cases++;
-    set  = SetWidth'(40 + dir_cases % 20);
+    set = SetWidth'(40 + dir_cases % 20);
+    busy_set = set + 1'b1;
     line = {32'hD000_0000 | 32'(dir_cases), set};
 
     // the set holds only this line, and only the entry given holds a copy
@@ -1267,7 +1351,29 @@ module tb_snoop;
       end
     end
 
-    // acceptance cycle; a commit whose second cycle is the S1 cycle starts here
+    // a snoop of a dirty line in the next set, one cycle ahead, whose line read keeps the
+    // data port busy through the S1 cycle of this snoop
+    if (c.busy_port) begin
+      int busy_id = -1;
+      line_t busy_line = {32'hE000_0000 | 32'(dir_cases), busy_set};
+      for (int w = 0; w < NumWays; w++) line_state[busy_set][w] = '0;
+      tag_q[busy_set][5] = line_tag(busy_line);
+      line_state[busy_set][5] = '{mesi: MesiM, r: 1'b0, w: 1'b0};
+      for (int r = 0; r < RowsPerLine; r++) begin
+        data_q[5][{busy_set, 2'(r)}] = {$urandom, $urandom, $urandom, $urandom};
+      end
+      for (int i = 0; i < NumIds; i++) if (!sb_busy[i] && busy_id < 0) busy_id = i;
+      snp_valid  = 1'b1;
+      snp.op     = SnpShared;
+      snp.id     = SnoopIdWidth'(busy_id);
+      snp.req_tx = 1'b0;
+      snp.addr   = busy_line;
+      hn_credits--;
+      @(negedge clk);
+    end
+
+    // acceptance cycle; a commit whose second cycle is the S1 cycle starts here, and so
+    // does the judging cycle of a victim invalidated in the S1 cycle
     for (int i = 0; i < NumIds; i++) if (!sb_busy[i] && id < 0) id = i;
     snp_valid  = 1'b1;
     snp.op     = c.op;
@@ -1276,6 +1382,12 @@ module tb_snoop;
     snp.addr   = line;
     hn_credits--;
     if (c.gang_clear) tx_commit = 1'b1;
+    if (c.resv == ResvInval) begin
+      evict_phase    = EvictJudge;
+      evict_set      = set;
+      evict_way      = WayWidth'(way);
+      fill_resv_ways = NumWays'(1) << way;
+    end
 
     // S1 cycle
     @(negedge clk);
@@ -1294,11 +1406,22 @@ module tb_snoop;
     d2_tx_intent   = c.d2_tx;
     d2_row         = 2'd1;
     d2_data        = {$urandom, $urandom, $urandom, $urandom};
-    victim_inval_valid = c.inval != InvalNone;
-    victim_inval_set   = c.inval == InvalOtherSet ? set + 1'b1 : set;
-    victim_inval_way   = WayWidth'(c.inval == InvalOtherWay ? way + 1 : way);
+    case (c.resv)
+      ResvHitWay: fill_resv_ways = NumWays'(1) << way;
+      ResvOtherWay: fill_resv_ways = NumWays'(1) << (way + 1);
+      ResvJudge: begin
+        evict_phase    = EvictJudge;
+        evict_set      = set;
+        evict_way      = WayWidth'(way);
+        fill_resv_ways = NumWays'(1) << way;
+      end
+      default: ;
+    endcase
     if (tx_gang_clear !== c.gang_clear)
       fail($sformatf("directed %s: gang clear not lined up", name));
+    if (c.resv == ResvInval && (evict_phase != EvictInval || fill_resv_ways != NumWays'(1) << way))
+      fail($sformatf("directed %s: victim not invalidated in the S1 cycle", name));
+    if (c.busy_port && !snp_data_req) fail($sformatf("directed %s: data port idle in S1", name));
     // in S1 the pending flag reads the state flops and the signature only,
     // without the commit mask
     #1;
@@ -1307,11 +1430,11 @@ module tb_snoop;
       fail($sformatf("directed %s: conflict pending %b in S1", name, conflict_pending));
     end
 
-    // expected data, with the row that the drain in d2 writes at this edge unless the
-    // victim invalidation cancels it
+    // expected data, with the row that the drain in d2 writes at this edge unless the fill
+    // engine holds its way
     if (exp_from_line) begin
       expect_data = read_line(way, set);
-      if (c.d2 && c.inval != InvalSameWay) expect_data[RowBits+:RowBits] = d2_data;
+      if (c.d2 && !fill_resv_ways[way]) expect_data[RowBits+:RowBits] = d2_data;
     end else if (slot >= 0) begin
       expect_data = wb_data[slot];
     end
@@ -1363,6 +1486,7 @@ module tb_snoop;
     while (outstanding != 0) @(negedge clk);
     if (slot >= 0) wb_valid[slot] = 1'b0;
     for (int w = 0; w < NumWays; w++) line_state[set][w] = '0;
+    if (c.busy_port) for (int w = 0; w < NumWays; w++) line_state[busy_set][w] = '0;
   endtask
 
   task automatic directed_phase();
@@ -1374,13 +1498,17 @@ module tb_snoop;
     int saved_clean = clean_rate;
     int saved_drain = drain_rate;
     int saved_starve = starve_rate;
-    int saved_inval = inval_rate;
-    int saved_inval_snoop = inval_snoop_rate;
+    int saved_resv = resv_rate;
+    int saved_evict = evict_rate;
+    int saved_resv_snoop = resv_snoop_rate;
+    int saved_evict_snoop = evict_snoop_rate;
     $display("phase directed");
     issue_on = 1'b0;
     directed_on = 1'b1;
-    inval_rate = 0;
-    inval_snoop_rate = 0;
+    resv_rate = 0;
+    evict_rate = 0;
+    resv_snoop_rate = 0;
+    evict_snoop_rate = 0;
     d1_rate = 0;
     d2_snoop_rate = 0;
     victim_rate = 0;
@@ -1477,39 +1605,46 @@ module tb_snoop;
     c.d1 = 1'b1;
     dir_snoop("inval with a plain drain in D1", c, MesiI, 0, 0, 0);
 
-    // a victim invalidation of the way in S1 cancels the queued drain, which then
-    // makes the line neither M nor W
+    // While the fill engine holds the hit way, a queued drain makes the line neither M nor
+    // W, and it does not write. A dirty line still sends its data.
     c = dir_blank(SnpShared, MesiE);
     c.d2 = 1'b1;
-    c.inval = InvalSameWay;
-    dir_snoop("shared on E with a queued drain and a victim invalidation of its way", c, MesiS,
-              0, 0, 0);
+    c.resv = ResvHitWay;
+    dir_snoop("shared on E with a queued drain and the fill engine on its way", c, MesiS, 0, 0, 0);
     c = dir_blank(SnpInval, MesiE);
     c.d2 = 1'b1;
-    c.inval = InvalSameWay;
-    dir_snoop("inval on E with a queued drain and a victim invalidation of its way", c, MesiI, 0,
-              0, 0);
+    c.resv = ResvHitWay;
+    dir_snoop("inval on E with a queued drain and the fill engine on its way", c, MesiI, 0, 0, 0);
     c = dir_blank(SnpShared, MesiE);
     c.d2 = 1'b1;
     c.d2_tx = 1'b1;
-    c.inval = InvalSameWay;
-    dir_snoop("shared on E with a transactional queued drain and a victim invalidation", c,
+    c.resv = ResvHitWay;
+    dir_snoop("shared on E with a transactional queued drain and the fill engine on its way", c,
               MesiS, 0, 0, 0);
     c = dir_blank(SnpShared, MesiM);
     c.d2 = 1'b1;
-    c.inval = InvalSameWay;
-    dir_snoop("shared on M with a queued drain and a victim invalidation of its way", c, MesiS,
-              1, 1, 0);
+    c.resv = ResvHitWay;
+    dir_snoop("shared on M with a queued drain and the fill engine on its way", c, MesiS, 1, 1, 0);
     c = dir_blank(SnpShared, MesiE);
     c.d2 = 1'b1;
-    c.inval = InvalOtherWay;
-    dir_snoop("shared on E with a queued drain and a victim invalidation of another way", c,
-              MesiS, 1, 1, 0);
+    c.resv = ResvOtherWay;
+    dir_snoop("shared on E with a queued drain and the fill engine on another way", c, MesiS, 1,
+              1, 0);
+
+    // A clean victim's way takes the first row of the new line in the invalidation cycle.
+    // A snoop in S1 in that cycle or in the judging cycle before it sends no data, also
+    // when its line read would have waited behind another one.
     c = dir_blank(SnpShared, MesiE);
     c.d2 = 1'b1;
-    c.inval = InvalOtherSet;
-    dir_snoop("shared on E with a queued drain and a victim invalidation in another set", c,
-              MesiS, 1, 1, 0);
+    c.resv = ResvInval;
+    dir_snoop("shared on E with a queued drain in the invalidation cycle of its way", c, MesiS, 0,
+              0, 0);
+    c = dir_blank(SnpShared, MesiE);
+    c.d2 = 1'b1;
+    c.resv = ResvJudge;
+    c.busy_port = 1'b1;
+    dir_snoop("shared on E with a queued drain in the judging cycle of its way, port busy", c,
+              MesiS, 0, 0, 0);
 
     // signature, which the base build ignores
     c = dir_blank(SnpShared, MesiI);
@@ -1547,8 +1682,10 @@ module tb_snoop;
     clean_rate = saved_clean;
     drain_rate = saved_drain;
     starve_rate = saved_starve;
-    inval_rate = saved_inval;
-    inval_snoop_rate = saved_inval_snoop;
+    resv_rate = saved_resv;
+    evict_rate = saved_evict;
+    resv_snoop_rate = saved_resv_snoop;
+    evict_snoop_rate = saved_evict_snoop;
     directed_on = 1'b0;
     $display("directed cases %0d", dir_cases);
   endtask
@@ -1586,6 +1723,11 @@ module tb_snoop;
     d2_way = '0;
     d2_row = '0;
     d2_data = '0;
+    fill_resv_ways = '0;
+    evict_phase = EvictIdle;
+    evict_set = '0;
+    evict_way = '0;
+    evict_dirty = 1'b0;
     for (int w = 0; w < NumWays; w++) row_q[w] = '0;
     rdata_q = '0;
     last_snoop_cycle = -10;
@@ -1637,7 +1779,9 @@ module tb_snoop;
     fill_rate = 0;
     clean_rate = 0;
     drain_rate = 0;
+    evict_rate = 0;
     free_rate = 100;
+    while (evict_phase != EvictIdle) @(posedge clk);
     for (int round = 0; round < 8; round++) begin
       automatic line_t first = {32'hF000_0000 | 32'(round), 6'(round)};
       automatic line_t second = {32'hF100_0000 | 32'(round), 6'(round)};
@@ -1664,16 +1808,17 @@ module tb_snoop;
     fill_rate = 20;
     clean_rate = 5;
     drain_rate = 20;
+    evict_rate = 3;
     free_rate = 50;
 
     // read and write sets, commit cycles and tx loads
     dat_ready_rate = 70;
     starve_rate = 2;
     tx_rate = 20;
-    inval_snoop_rate = 80;
+    resv_snoop_rate = 50;
     run_phase("transactional", Cycles / 4);
     tx_rate = 0;
-    inval_snoop_rate = 30;
+    resv_snoop_rate = 40;
 
     directed_phase();
 
@@ -1706,8 +1851,11 @@ module tb_snoop;
         cov_back_to_back, cov_starve_hold, cov_busy_block, cov_dat_stall, cov_rsp_late,
         cov_comp_acks);
     $display(
-        "queued drain in s1 with a victim invalidation: of its way on E %0d, on M %0d, transactional %0d, of another way or set %0d",
-        cov_inval_e, cov_inval_m, cov_inval_tx, cov_inval_beside);
+        "queued drain in s1 with the fill engine on its way: on E %0d, on M %0d, transactional %0d, on another way %0d",
+        cov_resv_e, cov_resv_m, cov_resv_tx, cov_resv_beside);
+    $display(
+        "queued drain on E in s1 in the judging cycle of its way %0d (port busy %0d), in the invalidation cycle %0d",
+        cov_resv_judge, cov_resv_judge_busy, cov_resv_inval);
 
     if (cov_m_shared < 20 || cov_m_inval < 20 || cov_e_shared < 20 || cov_e_inval < 20 ||
         cov_s_shared < 20 || cov_s_inval < 20 || cov_wb_src < 20 || cov_absent < 20 ||
@@ -1715,8 +1863,9 @@ module tb_snoop;
         cov_starve_hold < 100 || cov_busy_block < 5 || cov_dat_stall < 100 ||
         cov_clean_copy_hit < 5 || (SigBuild && cov_sig_shared < 5) || cov_wb_queue < 5 || cov_comp_acks < 100 || cov_commit_mask < 1 ||
         cov_d1_tx < 5 || cov_d2_tx < 5 || cov_d1_m_data < 1 || cov_gang_mask < 1 ||
-        cov_load_match < 5 || cov_inval_e < 1 || cov_inval_m < 1 || cov_inval_tx < 1 ||
-        cov_inval_beside < 1) begin
+        cov_load_match < 5 || cov_resv_e < 1 || cov_resv_m < 1 || cov_resv_tx < 1 ||
+        cov_resv_beside < 1 || cov_resv_judge < 1 || cov_resv_judge_busy < 1 ||
+        cov_resv_inval < 1) begin
       fail("a listed case was not reached");
     end
 
