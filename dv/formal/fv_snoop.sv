@@ -237,9 +237,8 @@ module fv_snoop
   fv_assume u_tag_onehot (.cond_i((snp_tag_hit_way_i & (snp_tag_hit_way_i - 1'b1)) == '0));
   fv_assume u_tag_valid (.cond_i(&hit_valid));
 
-  // The victim invalidation is left free. The fill engine can invalidate a way whose
-  // line read a snoop decided in the cycle before, so a contract of no line read pending
-  // on the way would not hold, and the checks below need none.
+  // The fill reservation is left free, so it may name several ways or none in any cycle.
+  // The checks below need no contract on it.
 
   // miss contract: a completion ack is held with its id until taken
   logic               ack_wait_q;
@@ -273,7 +272,7 @@ module fv_snoop
   logic                            watch_conflict_q;
   logic                            watch_w_line_q;
   logic                            watch_data_q;
-  logic                            watch_victim_q;
+  logic                            watch_fill_q;
   logic                            watch_start;
   logic                            watch_rsp;
   logic                            watch_reuse;
@@ -295,12 +294,12 @@ module fv_snoop
   // Conflict of the watched snoop in its S1 cycle, from the rules of the
   // interface: SNP_INVAL on R, any snoop on W, SNP_INVAL on a signature hit,
   // with transactional loads in C1 and C2 as R and transactional drains in D1
-  // and D2 as W, and nothing from the first commit cycle on. A victim
-  // invalidation of the hit way in that cycle cancels the queued drain in D2,
-  // which then makes the line neither M nor W.
+  // and D2 as W, and nothing from the first commit cycle on. While the fill
+  // engine holds the hit way, the queued drain in D2 makes the line neither M
+  // nor W.
   adl_line_state_t s1_hit_state;
   logic            s1_sets_seen;
-  logic            s1_victim_way;
+  logic            s1_fill_way;
   logic            s1_queued;
   logic            s1_r_expected;
   logic            s1_w_line_expected;
@@ -318,9 +317,8 @@ module fv_snoop
   end
 
   assign s1_sets_seen = !tx_commit_i && !tx_gang_clear_i;
-  assign s1_victim_way = victim_inval_valid_i && victim_inval_set_i == line_set(watch_line_q) &&
-                         victim_inval_way_i == hit_way;
-  assign s1_queued = dr_d2_valid_i && dr_d2_line_i == watch_line_q && !s1_victim_way;
+  assign s1_fill_way = |(snp_tag_hit_way_i & fill_resv_ways_i);
+  assign s1_queued = dr_d2_valid_i && dr_d2_line_i == watch_line_q && !s1_fill_way;
   assign s1_r_expected = (|snp_tag_hit_way_i && s1_hit_state.r) ||
                          (ld_c1_tx_valid_i && ld_c1_line_i == watch_line_q) ||
                          (ld_c2_tx_valid_i && ld_c2_line_i == watch_line_q) ||
@@ -374,7 +372,7 @@ module fv_snoop
       watch_conflict_q <= 1'b0;
       watch_w_line_q <= 1'b0;
       watch_data_q <= 1'b0;
-      watch_victim_q <= 1'b0;
+      watch_fill_q <= 1'b0;
     end else begin
       if (watch_start) begin
         watch_busy_q <= 1'b1;
@@ -390,7 +388,7 @@ module fv_snoop
         watch_conflict_q <= 1'b0;
         watch_w_line_q <= 1'b0;
         watch_data_q <= 1'b0;
-        watch_victim_q <= 1'b0;
+        watch_fill_q <= 1'b0;
       end else if (watch_busy_q) begin
         if (watch_age_q != '1) begin
           watch_age_q <= watch_age_q + 1'b1;
@@ -401,8 +399,8 @@ module fv_snoop
           watch_conflict_q <= s1_conflict_expected;
           watch_w_line_q <= s1_w_line_expected;
           watch_data_q <= s1_data_expected;
-          watch_victim_q <= |snp_tag_hit_way_i && s1_hit_state.mesi == MesiE && s1_victim_way &&
-                            dr_d2_valid_i && dr_d2_line_i == watch_line_q;
+          watch_fill_q <= s1_hit_state.mesi == MesiE && s1_fill_way && dr_d2_valid_i &&
+                          dr_d2_line_i == watch_line_q;
         end
         if (watch_rsp) begin
           watch_busy_q <= 1'b0;
@@ -468,8 +466,8 @@ module fv_snoop
       .cond_i(!(watch_rsp && watch_w_line_q) || (rsp.state == MesiI && !rsp.data))
   );
 
-  // the response carries data for a line held M, or with a queued drain that no victim
-  // invalidation cancels, outside the write set, and for a write-back hit
+  // the response carries data for a line held M, or with a queued drain while the fill
+  // engine does not hold the hit way, outside the write set, and for a write-back hit
   fv_assert p_rsp_data (
       .rst_ni(rst_ni),
       .cond_i(!watch_rsp || rsp.data == watch_data_q)
@@ -502,17 +500,17 @@ module fv_snoop
       .cond_i(watch_busy_q && watch_age_q == AgeW'(2) && conflict_valid && !watch_w_line_q)
   );
 
-  // a queued drain of the hit line in S1 with a victim invalidation of its way, and the
+  // a queued drain of the hit line in S1 while the fill engine holds the hit way, and the
   // response of such a snoop on a line held E
-  fv_cover c_victim_queued_drain (
+  fv_cover c_fill_queued_drain (
       .rst_ni(rst_ni),
-      .cond_i(watch_busy_q && watch_age_q == AgeW'(1) && |snp_tag_hit_way_i && s1_victim_way &&
-              dr_d2_valid_i && dr_d2_line_i == watch_line_q)
+      .cond_i(watch_busy_q && watch_age_q == AgeW'(1) && s1_fill_way && dr_d2_valid_i &&
+              dr_d2_line_i == watch_line_q)
   );
 
-  fv_cover c_victim_queued_drain_e (
+  fv_cover c_fill_queued_drain_e (
       .rst_ni(rst_ni),
-      .cond_i(watch_rsp && watch_victim_q && watch_op_q == SnpShared)
+      .cond_i(watch_rsp && watch_fill_q && watch_op_q == SnpShared)
   );
 
   fv_cover c_ack_behind_snoop (
