@@ -537,7 +537,11 @@ with expected values from a small model of the unit's rules in
    * - ``tb_snoop``
      - Snoop outcomes with R, W, drain and load matches, the commit mask,
        response bound, credit return and throttling, write-back entry source
-       and hold.
+       and hold. A model of the fill engine's reservations holds a victim's
+       way in its judging and invalidation cycles and writes a clean
+       victim's new first row, and a queued drain on a held way is ignored
+       and never written. Directed cases take S1 into either cycle, also
+       while the data port reads another line.
      - exists
    * - ``tb_txc``
      - Control operations in every state against a model of ``adl_txc``,
@@ -1155,8 +1159,9 @@ depth given.
      - prove at depth 16, cover to 24, progress bmc to 32
    * - ``snoop.sby``
      - SNP_RSP within 8 cycles and once per snoop, SNP_INVAL answered I and
-       taking its line to I, the time of the conflict report, and a
-       write-set line answered I without data.
+       taking its line to I, the time of the conflict report, a write-set
+       line answered I without data, and the data flag of every response,
+       with a queued drain ignored while the fill engine holds the hit way.
      - prove at depth 8 on each build, cover to 16
    * - ``tag.sby``
      - No line in two valid ways of a set, the two tag copies agree, W
