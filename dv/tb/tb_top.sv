@@ -530,6 +530,7 @@ module tb_top
   `include "adl_cover_tests.svh"
   `include "adl_drain_tests.svh"
   `include "adl_race_tests.svh"
+  `include "adl_evict_tests.svh"
 
   initial begin
     longint unsigned seed;
