@@ -492,6 +492,36 @@ at most five cycles after the cycle in which it entered C1.
        core and a peer read the three lines back.
      -
      - exists
+   * - ``victim_dirty_store_snoop``
+     - The least recently used of eight lines of a set is M, and a partial
+       store to it is accepted 16 to 2 cycles before the fill of a ninth
+       line that evicts it. SNP_SHARED or SNP_INVAL of it is accepted from 2
+       cycles before to 8 cycles after the fill. Snoop data and write-back
+       data hold the line with or without the store, and a peer reads the
+       store afterwards.
+     -
+     - exists
+   * - ``victim_tx_store_snoop``
+     - As ``victim_dirty_store_snoop`` with an E victim and a transactional
+       store, with ``req_tx`` set and clear. The line is never answered
+       with data. An abort carries the conflict cause of ``req_tx``, and a
+       commit refetches the line after the snoop and makes the store
+       visible.
+     -
+     - exists
+   * - ``upgrade_fill_snoop``
+     - A store to an S line waits for its upgrade, and the line is snooped
+       before the fill (answered without data) or after the COMP_ACK
+       (answered with data that holds the store). No other line of the set
+       is evicted.
+     -
+     - exists
+   * - ``sig_victim_store_snoop``
+     - adl-sig only. Every way of the set has R, the victim is E with a
+       transactional store waiting, and the snoops of
+       ``victim_tx_store_snoop`` follow. SNP_INVAL always aborts.
+     -
+     - exists
 
 Unit testbenches
 ----------------
