@@ -100,6 +100,9 @@ pipe-queue-snoop-match-broken drain queue  as ``pipe-queue``, and a plain match 
                                            not make the snoop take data (seeded)
 pipe-queue-d1-broken          drain queue  as ``pipe-queue``, and D1 ignores the S2 and      fails (write to a line not
                                            victim events of its cycle (seeded)               held in E or M)
+pipe-queue-victim-match-      drain queue  as ``pipe-queue``, and a queued drain makes the   fails (snoop data of another
+broken                                     snoop take data also in the invalidation cycle    line, case 6)
+                                           of its way's victim (seeded)
 ============================= ============ ================================================= ==============================
 
 Fabric model
@@ -537,12 +540,22 @@ Row buffer       The last row read (way and row). A write of the row keeps it va
                  a fill or victim of its way clears it.
 S1               Matches D1 and every queued entry of its line. A transactional match is a
                  conflict. A plain match on a valid line makes the snoop take data.
-Snoop data       Taken from the line at the end of the S2 cycle, and the data read holds
-                 the line's way in S3.
-Victim           A cycle parameter. The fill and victim engine evicts the line of a way
-                 for a line of another address, if the line has no R, W, MSHR,
-                 write-back entry or snoop in flight. An M line is copied into a
-                 write-back entry and sent with WR_BACK.
+                 Queued entries do not match in the cycle in which the victim
+                 invalidation names the line's way, because that invalidation cancels
+                 them.
+Snoop data       Read from the way in S2 and S3, one row a cycle, and the read holds the
+                 way in both cycles. The rows are therefore those that the way holds at
+                 the end of the S1 cycle, and a fill into a way that a snoop still reads
+                 fails an assertion.
+Victim           A cycle parameter for the invalidation cycle of the fill and victim
+                 engine, which evicts the line of a way for a line of another address if
+                 the line has no R, W, MSHR or write-back entry. The way must not hold a
+                 snoop data read decided in S1 two cycles before (the busy ways that the
+                 judgement sees), and an M line is not evicted while the snoop of it
+                 that was in S1 at the judgement is in S2. A snoop of the line may be in
+                 S1. The way of an E or S line takes the new line's first row in this
+                 cycle, unless a snoop data read holds the way. An M line is copied into
+                 a write-back entry and sent with WR_BACK.
 ================ ==========================================================================
 
 Data is tracked per byte group. A store's own bytes are the latest store of the core to
@@ -564,8 +577,9 @@ Data                                         A write applies its own bytes only 
                                              bytes only while they are current. A load
                                              returns the last write or its own transaction's
                                              write, and never a store accepted after its
-                                             search. Snoop data and the L2 checks are those
-                                             of the pipeline model.
+                                             search. Snoop data read from a way holds only
+                                             rows of the snooped line. The other snoop data
+                                             and L2 checks are those of the pipeline model.
 Order                                        Two entries of one row are written in age order.
 Transactions                                 A transactional drain writes only while its
                                              transaction is active. The commit waits for an
@@ -588,9 +602,10 @@ The covers include a load that loses its way to an urgent drain twice, a load th
 replayed twice going ahead of a queued drain, a row taken from the row buffer with another
 entry of its row queued, a plain queued write in the S1 cycle of its line, a queued write
 with a younger entry of its row queued, a queued drain cancelled by S2, a victim of a way
-with a queued drain, a D1 compare that applies an event of its cycle, a plain match that
-makes a snoop of an E line take data, a D0 tag read held for queue room (with one queue
-entry), and, with transactions, the conflicts of S1 by load and drain match, a commit of
+with a queued drain, a snoop in S1 of an E victim with a queued drain and of an M victim,
+a victim row write refused for a snoop data read, a D1 compare that applies an event of
+its cycle, a plain match that makes a snoop of an E line take data, a D0 tag read held for
+queue room (with one queue entry), and, with transactions, the conflicts of S1 by load and drain match, a commit of
 written lines and an abort with a full queue.
 
 The queue model leaves out the following, in addition to what the pipeline model leaves
@@ -614,6 +629,12 @@ out.
 * Four rows per line are reduced to two, and the victim copy of a dirty line takes one
   cycle in which the engine holds the way. A victim copy that spans cycles is not
   modelled.
+* The judging cycle of an E or M victim is merged into its invalidation cycle, so drains
+  and loads can still take the way in the cycle before the invalidation. Of the new
+  line's rows only the first is modelled, in the invalidation cycle, and only as a mark on
+  snoop data that reads it. The rows are a scalarset, so the mark does not say which row
+  it is. The later row writes reach only a way whose line is already invalid and whose
+  snoop data reads are done.
 * The pressure rule (six or more entries waiting for their lookup) and the tag copy 1
   waiting rule of DR12 are left out, and the rest count of a cancelled entry is not
   modelled.
@@ -624,9 +645,10 @@ finish within five minutes and leaves the number itself to ``pipe-queue``. ``Tra
 transactions, ``Victims`` allows victim invalidations and ``SharedSnoops`` lets the home
 node send SNP_SHARED. ``pipe-queue`` runs without transactions and ``pipe-queue-tx`` without
 victims and SNP_SHARED, because together they do not finish within five minutes. The
-three broken configurations each turn one rule of the queue off: ``RowAgeOrder`` (the
-younger entry of a row reads only after the older has written), ``PlainSnoopMatch`` and
-``D1SeesEvents``. They are deliberate test bugs that show the model catches the fault,
+four broken configurations each turn one rule of the queue off: ``RowAgeOrder`` (the
+younger entry of a row reads only after the older has written), ``PlainSnoopMatch``,
+``D1SeesEvents`` and ``VictimMasksMatch`` (queued entries do not match in S1 in the
+invalidation cycle of their way). They are deliberate test bugs that show the model catches the fault,
 and they are not results for the design.
 
 Results
@@ -919,8 +941,8 @@ Counterexamples
 
 The drain-queue model found no counterexample of the queue as the architecture states it,
 in ``pipe-queue`` and ``pipe-queue-tx``. The rules of the queue that the runs depend on are
-decisions 11 to 13 and the rules of the architecture's Drain paragraph, and three of them
-are shown to be needed by the broken configurations. Two points were found by reasoning
+decisions 11 to 13, the rules of the architecture's Drain paragraph and the S1 rule of
+case 6, and four of them are shown to be needed by the broken configurations. Two points were found by reasoning
 and are outside the model: a victim copy of a dirty line takes four row reads, and a
 queued write between the last read and the invalidation of the victim would be lost
 unless the engine holds the way until the invalidation. The snoop data of an invalidated
@@ -1045,3 +1067,22 @@ Case 5. Abort drops a clean copy with a read held behind it (pipeline model)
   answered with the peer's value, and a following ``CtrlBegin`` must complete. The test is
   ``tx_abort_releases_read``, in which the held request is a transactional load or the
   store's own upgrade.
+
+Case 6. Snoop in the invalidation cycle of a clean victim (drain-queue model)
+  *Stimulus.* The L1 holds line X in E after an RD_SHARED fill granted E. A plain store to
+  one row of X enters the drain queue. The home node sends SNP_SHARED for X. In the cycle
+  in which the snoop is in S1, the fill and victim engine invalidates the way of X for a
+  line of another address and writes the first row of that line into the way. The queued
+  drain has not written.
+
+  *Expected.* The invalidation cancels the queued drain in the same cycle, so X was never
+  written and L2 holds its value. The snoop is answered without data.
+
+  *Observed.* When the queued drain counts in S1, the snoop takes X as M and reads the
+  way from S2 on, and the row that the engine wrote is sent as data of X. Configuration
+  ``pipe-queue-victim-match-broken`` shows the trace, which fails the check that snoop
+  data holds only rows of the snooped line.
+
+  *Rule.* A queued drain counts neither as M nor as W in S1 when the victim invalidation
+  of the same cycle names the set and way that S1 hits. Configuration ``pipe-queue``
+  passes with it.

@@ -156,7 +156,7 @@ begin
   if b.s2.valid then
     alias s : b.s2; l : b.s2.line do
       if s.data & !s.fromEntry then
-        n.s3.value := n.lines[l].data;
+        readSnoopRows(n, l);
       end;
       if s.final = Invalid then
         clearLine(n.lines[l]);

@@ -23,16 +23,21 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
      | (coreOp = CoreCommit & b.ctrl = CtrlNone & b.tx = TxActive)
      | (coreOp = CoreAbort & b.ctrl = CtrlNone & b.tx = TxActive))
     & snoopAllowed(snoopIn, snoopLine)
-    -- victim: a clean or dirty line without R, W, MSHR, write-back entry or
-    -- snoop, evicted for a line of another set index bit pattern, never in a
-    -- fill cycle or from the first commit cycle on
+    -- victim: a clean or dirty line without R, W, MSHR or write-back entry,
+    -- evicted for a line of another set index bit pattern, never in a fill
+    -- cycle or from the first commit cycle on
     & (!victim
        | Victims & (snoopIn != SnoopNone | !fillWaiting(b))
          & b.tx != TxCommit1 & b.tx != TxCommit2
          & exists l : Line do
              b.lines[l].state != Invalid & b.lines[l].way = engineWay
              & !b.lines[l].r & !b.lines[l].w & !b.miss[l].valid & !b.clean[l].valid
-             & !snoopInFlight(b, l)
+             -- The judgement in the cycle before sees the busy ways of the cycle
+             -- before that, so only a data read decided in S1 two cycles ago (now
+             -- in S3) keeps the way. A dirty line also waits for a snoop of it that
+             -- was in S1 at the judgement.
+             & !(b.s3.valid & b.s3.data & !b.s3.fromEntry & b.s3.way = engineWay)
+             & !(b.lines[l].state = Modified & b.s2.valid & b.s2.line = l)
            end)
   ==>
   var n : Block;
@@ -44,6 +49,8 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
       abortNow : boolean;
       masked : boolean;
       s1Conflict : boolean;
+      s1Victim : boolean;
+      victimWrite : boolean;
       hit : boolean;
       state : Mesi;
       r : boolean;
@@ -101,6 +108,13 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
           | (victim & exists e : Entry do b.sb[e].valid & b.sb[e].queued & b.sb[e].way = engineWay end)
           "victim of a way with a queued drain";
 
+    -- a clean victim's way takes the first row of the new line in the
+    -- invalidation cycle, unless the snoop data read has the way
+    victimWrite := victim & b.lines[victimLine].state != Modified
+                   & !snoopReadsWay(b, engineWay);
+    cover !Victims | (victim & !victimWrite & b.lines[victimLine].state != Modified)
+          "victim row write refused for a snoop data read";
+
     -- abort sources, masked from the first commit cycle on
     explicitAbort := coreOp = CoreAbort;
     conflictAbort := b.s2.valid & b.s2.conflict & b.tx = TxActive;
@@ -115,8 +129,8 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
       held[v] := false;
       taken[v] := false;
     end;
-    if b.s3.valid & b.s3.data & !b.s3.fromEntry then
-      held[b.s3.way] := true;
+    for v : Way do
+      if snoopReadsWay(b, v) then held[v] := true; end;
     end;
     if install then held[installWay] := true; end;
     if victim then held[engineWay] := true; end;
@@ -315,20 +329,35 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
         state := b.lines[l].state;
         r := b.lines[l].r | (b.c1.valid & b.c1.tx & b.c1.line = l);
         w := b.lines[l].w;
+        -- queued drains of a way that the victim invalidates in this cycle
+        -- are cancelled in it, so they never write
+        s1Victim := victim & state != Invalid & b.lines[l].way = engineWay;
         txMatch := false;
         plainMatch := false;
         for e : Entry do
           if b.sb[e].valid & b.sb[e].line = l
-             & (b.sb[e].queued | (b.d1.valid & b.d1.entry = e)) then
+             & ((b.sb[e].queued & !(VictimMasksMatch & s1Victim))
+                | (b.d1.valid & b.d1.entry = e)) then
             if b.sb[e].tx then txMatch := true; else plainMatch := true; end;
           end;
         end;
+        cover !Victims
+              | (s1Victim & state = Exclusive
+                 & exists e : Entry do b.sb[e].valid & b.sb[e].queued & b.sb[e].line = l end)
+              "snoop in S1 of a clean victim with a queued drain";
+        cover !Victims | (s1Victim & state = Modified) "snoop in S1 of a dirty victim";
         w := w | txMatch;
         if b.tx != TxActive then
           cover !Transactions | masked & w "snoop sees a written line as committed";
         end;
         snoopLookup(n, state, r, w, state = Modified | (PlainSnoopMatch & plainMatch));
         if state != Invalid then n.s2.way := b.lines[l].way; end;
+
+        -- the data read starts in S2 and finds the way as this cycle leaves it
+        if n.s2.data & !n.s2.fromEntry then
+          n.s2.value := n.lines[l].data;
+          n.s2.otherLine := victimWrite & engineWay = n.s2.way;
+        end;
         s1Conflict := n.s2.conflict;
         cover plainMatch & state = Exclusive & s.op = SnpInval "plain match makes a snoop of an E line take data";
         cover !Transactions | r & !w & s.op = SnpInval & !b.lines[l].r "conflict found by a load match in S1";
@@ -434,6 +463,7 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
 
     -- fill install into the way the engine holds
     if install then
+      assert !snoopReadsWay(b, installWay) "fill writes a way that a snoop data read holds";
       cancelWay(n, installWay);
       for r : Row do
         for h : Half do overwriteRow(n, installWay, r, h); end;
@@ -536,6 +566,8 @@ ruleset coreOp : CoreOp; coreLine : Line; coreRow : Row; storeMask : StoreMask;
     -- transaction control
     if b.tx = TxCommit2 then
       commitWrites(n);
+      -- and the rows that S1 took in this cycle
+      if n.s2.valid & n.s2.data & !n.s2.fromEntry then commitSnoopData(n.s2); end;
     elsif b.tx = TxCommit1 then
       n.tx := TxCommit2;
     elsif commitReady(b) & !s1Conflict & !(b.s2.valid & b.s2.conflict) & !abortNow then
@@ -581,6 +613,10 @@ invariant "every copy holds the last committed write or its own transaction's wr
     -> (b.lines[l].w -> b.lines[l].state = Modified & lineValue(b, l) != Stale)
        & (!b.lines[l].w -> lineValue(b, l) = Fresh)
   end;
+
+invariant "snoop data holds only rows of the snooped line"
+  (b.s2.valid & b.s2.data & !b.s2.fromEntry -> !b.s2.otherLine)
+  & (b.s3.valid & b.s3.data & !b.s3.fromEntry -> !b.s3.otherLine);
 
 invariant "two valid lines never share a way"
   forall l : Line do forall o : Line do

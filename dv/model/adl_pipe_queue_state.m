@@ -16,6 +16,7 @@ const
   RowAgeOrder : true;
   PlainSnoopMatch : true;
   D1SeesEvents : true;
+  VictimMasksMatch : true;
 
   -- reductions for the run of make model
   SharedSnoops : true;
@@ -99,6 +100,8 @@ type
     conflict : boolean;
     -- ghost: decided before the commit point
     early : boolean;
+    -- ghost: a row read from the way holds the line that replaces a victim
+    otherLine : boolean;
   end;
 
   -- write-back entry: a clean copy (WR_CLEAN) or a dirty victim (WR_BACK)
@@ -169,6 +172,13 @@ begin
   end;
 end;
 
+-- the snoop data read holds its way in S2 and S3, one row a cycle
+function snoopReadsWay(s : Block; w : Way) : boolean;
+begin
+  return (s.s2.valid & s.s2.data & !s.s2.fromEntry & s.s2.way = w)
+         | (s.s3.valid & s.s3.data & !s.s3.fromEntry & s.s3.way = w);
+end;
+
 function inDrain(s : Block; e : Entry) : boolean;
 begin
   return (s.d0.valid & s.d0.entry = e) | (s.d1.valid & s.d1.entry = e) | s.sb[e].queued;
@@ -234,6 +244,11 @@ begin
       if stage.value[r][h] = Spec then stage.value[r][h] := Fresh; end;
     end;
   end;
+end;
+
+-- the rows were taken at the end of S1, and nothing writes the way while they are read
+procedure readSnoopRows(var n : Block; l : Line);
+begin
 end;
 
 procedure startSearch(var stage : LoadStage);

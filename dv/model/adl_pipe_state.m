@@ -117,6 +117,12 @@ begin
   if stage.value = Spec then stage.value := Fresh; end;
 end;
 
+-- the rows are taken from the line at the end of the S2 cycle
+procedure readSnoopRows(var n : Block; l : Line);
+begin
+  n.s3.value := n.lines[l].data;
+end;
+
 procedure startSearch(var stage : LoadStage);
 begin
 end;
