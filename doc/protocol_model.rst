@@ -34,9 +34,8 @@ Variable          Default       Use
 ================= ============= ====================================================
 
 With the defaults every configuration except ``tx-full`` is run, each within 300 seconds.
-``pipe-queue-tx`` took 232 s of its 300 s, and a run of it beside another model run
-stopped at its limit with 1,210,000 of its 1,272,358 states reached, so it is the first
-to cut down further if the model grows.
+``pipe-queue-tx`` took between 231 s and 275 s of its 300 s in the runs measured, so it
+is the first to cut down further if the model grows.
 ``tx-full`` is run on its own with ``make model MODEL_TIMEOUT=3600 MODEL_CONFIGS=tx-full``.
 
 The fabric and transaction models share their message types, credit counts, home node and
@@ -76,34 +75,34 @@ File                                             Contents
                                                  and directory invariants (shared)
 ================================================ ================================================
 
-============================= ============ ================================================= ==============================
-Configuration                 Model        Cut down or changed                               Expected
-============================= ============ ================================================= ==============================
-fabric                        fabric       nothing beyond the sizes of the model             pass
-tx                            transaction  one transaction at a time, no silent evictions    pass
-tx-progress                   transaction  one line                                          pass
-tx-progress-broken            transaction  as ``tx-progress``, and a late write-back is      fails with a liveness violation
-                                           dropped without WB_ACK (a seeded fault)
-tx-as-specified               transaction  as ``tx``, no liveness check, and an errored      fails (case 4)
-                                           upgrade that drops an R line does not abort
-tx-full                       transaction  nothing beyond the sizes of the model             pass
-pipe                          pipeline     no load replay, no SNP_SHARED                     pass
-pipe-as-specified             pipeline     as ``pipe``, and an abort that drops an unsent    fails with a deadlock (case 5)
-                                           clean copy does not release the held read
-pipe-queue                    drain queue  no transactions                                   pass
-pipe-queue-tx                 drain queue  no victims, no SNP_SHARED, urgent after one lost     pass
-                                           cycle
-pipe-queue-room               drain queue  as ``pipe-queue``, and one queue entry            pass
-pipe-queue-row-order-broken   drain queue  as ``pipe-queue``, and a younger entry of a row   fails (lost store)
-                                           reads before the older has written (seeded)
-pipe-queue-snoop-match-broken drain queue  as ``pipe-queue``, and a plain match in S1 does   fails (L2 old)
-                                           not make the snoop take data (seeded)
-pipe-queue-d1-broken          drain queue  as ``pipe-queue``, and D1 ignores the S2 and      fails (write to a line not
-                                           victim events of its cycle (seeded)               held in E or M)
-pipe-queue-victim-match-      drain queue  as ``pipe-queue``, and a queued drain makes the   fails (snoop data of another
-broken                                     snoop take data also in the invalidation cycle    line, case 6)
-                                           of its way's victim (seeded)
-============================= ============ ================================================= ==============================
+============================== ============ ================================================= ==============================
+Configuration                  Model        Cut down or changed                               Expected
+============================== ============ ================================================= ==============================
+fabric                         fabric       nothing beyond the sizes of the model             pass
+tx                             transaction  one transaction at a time, no silent evictions    pass
+tx-progress                    transaction  one line                                          pass
+tx-progress-broken             transaction  as ``tx-progress``, and a late write-back is      fails with a liveness violation
+                                            dropped without WB_ACK (a seeded fault)
+tx-as-specified                transaction  as ``tx``, no liveness check, and an errored      fails (case 4)
+                                            upgrade that drops an R line does not abort
+tx-full                        transaction  nothing beyond the sizes of the model             pass
+pipe                           pipeline     no load replay, no SNP_SHARED                     pass
+pipe-as-specified              pipeline     as ``pipe``, and an abort that drops an unsent    fails with a deadlock (case 5)
+                                            clean copy does not release the held read
+pipe-queue                     drain queue  no transactions                                   pass
+pipe-queue-tx                  drain queue  no victims, no SNP_SHARED, urgent after one lost     pass
+                                            cycle
+pipe-queue-room                drain queue  as ``pipe-queue``, and one queue entry            pass
+pipe-queue-row-order-broken    drain queue  as ``pipe-queue``, and a younger entry of a row   fails (lost store)
+                                            reads before the older has written (seeded)
+pipe-queue-snoop-match-broken  drain queue  as ``pipe-queue``, and a plain match in S1 does   fails (L2 old)
+                                            not make the snoop take data (seeded)
+pipe-queue-d1-broken           drain queue  as ``pipe-queue``, and D1 ignores the S2 and      fails (write to a line not
+                                            victim events of its cycle (seeded)               held in E or M)
+pipe-queue-victim-match-broken drain queue  as ``pipe-queue``, and a queued drain makes the   fails (snoop data of another
+                                            snoop take data also in the invalidation cycle    line, case 6)
+                                            of its way's victim (seeded)
+============================== ============ ================================================= ==============================
 
 Fabric model
 ------------
@@ -549,9 +548,9 @@ Snoop data       Read from the way in S2 and S3, one row a cycle, and the read h
                  fails an assertion.
 Victim           A cycle parameter for the invalidation cycle of the fill and victim
                  engine, which evicts the line of a way for a line of another address if
-                 the line has no R, W, MSHR or write-back entry. The way must not hold a
-                 snoop data read decided in S1 two cycles before (the busy ways that the
-                 judgement sees), and an M line is not evicted while the snoop of it
+                 the line has no R, W, MSHR or write-back entry. The way must not have a
+                 snoop data read that S1 decided two cycles before (the busy ways that
+                 the judgement sees), and an M line is not evicted while the snoop of it
                  that was in S1 at the judgement is in S2. A snoop of the line may be in
                  S1. The way of an E or S line takes the new line's first row in this
                  cycle, unless a snoop data read holds the way. An M line is copied into
@@ -655,13 +654,13 @@ Results
 -------
 
 ``make model MODEL_THREADS=2`` gave the results below, and ``tx-full`` was run on its own
-with ``MODEL_TIMEOUT=3600``. The rows of the pipeline and drain-queue models come from
-later runs of ``make model MODEL_THREADS=2`` with ``MODEL_CONFIGS`` naming those
-configurations, after the change of decision 13. Times are the wall-clock seconds of the
-model run alone, without translation and compilation, on a machine shared with other
-jobs (load average between about 12 and 24 on eight cores, so a run got between one and
-two cores). Every state is stored in full, so no state can be missed and the results
-carry no omission probability. A configuration that fails stops at its first error, so
+with ``MODEL_TIMEOUT=3600``. The rows of the pipeline model come from later runs of
+``make model MODEL_THREADS=2`` with ``MODEL_CONFIGS`` naming its configurations, and the
+rows of the drain-queue model from one such run of all of its configurations. Times are
+the wall-clock seconds of the model run alone, without translation and compilation, on a
+machine shared with other jobs (load average between about 7 and 24 on eight cores, so a
+run got between one and two cores). Every state is stored in full, so no state can be
+missed and the results carry no omission probability. A configuration that fails stops at its first error, so
 its state count depends on the order in which the threads reach the error. The last
 column names what a run cuts beyond the sizes and omissions of its model, which are given
 in the section of each model.
@@ -725,40 +724,46 @@ in the section of each model.
      - That the deadlock check fails on the specification before decision 10.
      - It is not a result for the design.
    * - pipe-queue
-     - 547,478
-     - 153
+     - 741,701
+     - 146
      - no error
-     - Ownership, data per byte group, row order, the replay bound, the urgent-drain bound and deadlock of the drain queue, with victims and SNP_SHARED.
+     - Ownership, data per byte group, row order, the replay bound, the urgent-drain bound and deadlock of the drain queue, with victims, snoops in their invalidation cycle and SNP_SHARED.
      - Transactions, a second line and set, a queue and store buffer of more than two entries, so the room test of D0 never holds an entry, the pressure rule and the tag copy 1 waiting rule.
    * - pipe-queue-tx
-     - 1,272,358
-     - 232
+     - 1,273,342
+     - 275
      - no error
      - As ``pipe-queue``, and transactional drains, conflicts by S1 match, the abort edge and the commit against the queue.
      - As ``pipe-queue``, and victims and SNP_SHARED. A drain is urgent after one lost cycle.
    * - pipe-queue-room
-     - 567,670
-     - 114
+     - 771,301
+     - 165
      - no error
      - As ``pipe-queue`` with one queue entry, so D0 waits for room and the queue fills, and that a D1 hit always finds a free slot.
      - As ``pipe-queue``, and the three covers that need two queued entries.
    * - pipe-queue-row-order-broken
-     - 12,113
-     - 1
+     - 56,503
+     - 5
      - lost store, as expected
      - That the data check fails when the younger entry of a row reads before the older has written (DR18).
      - It is not a result for the design.
    * - pipe-queue-snoop-match-broken
-     - 211,693
-     - 32
+     - 270,519
+     - 37
      - L2 old, as expected
      - That the snoop checks fail when a plain S1 match does not take data (DR17).
      - It is not a result for the design.
    * - pipe-queue-d1-broken
-     - 60,625
-     - 4
+     - 68,786
+     - 5
      - write to a line not held in E or M, as expected
      - That the ownership check fails when D1 ignores the events of its cycle (DR16).
+     - It is not a result for the design.
+   * - pipe-queue-victim-match-broken
+     - 22,992
+     - 2
+     - snoop data of another line, as expected (case 6)
+     - That the snoop data check fails when a queued drain makes the snoop take data in the invalidation cycle of its way's victim.
      - It is not a result for the design.
 
 The L1s and the lines are scalarsets in both the fabric and the transaction model, and the
@@ -788,6 +793,8 @@ evictions
 Transaction model, ``tx`` with two        2,030,000   7,919,598     264      2       no error in the explored
 transactions at once                                                                 part, stopped unfinished
 Pipeline model, all behaviour on          1,067,219   13,215,513    1091     4       no error
+Drain-queue model, ``pipe-queue-tx`` with 1,620,000   7,036,113     300      2       no error in the explored
+victims                                                                              part, stopped unfinished
 ========================================= =========== ============= ======== ======= ============================
 
 The two fabric rows set ``MissEntries`` to 2, and the second also ``WriteBackEntries``
@@ -795,7 +802,10 @@ and ``AckDepth``. The two transaction rows show where the states of ``tx-full`` 
 Both ran without the liveness property. The second was stopped by a 300 s limit, and its
 last complete progress line (shown) had 105,491 states still queued, so it is not a
 complete result. The pipeline model with its defaults (``LoadReplay`` and
-``SharedSnoops`` on) was explored to the end, and every cover was reached.
+``SharedSnoops`` on) was explored to the end, and every cover was reached. The drain-queue
+row sets ``Victims`` back on in ``pipe-queue-tx``, so that transactional queue matches meet
+victim invalidations. It was stopped by a 300 s limit with 79,220 states still queued at
+its last progress line (shown), so it is not a complete result.
 
 Seeded faults
 -------------
