@@ -539,9 +539,9 @@ Row buffer       The last row read (way and row). A write of the row keeps it va
                  a fill or victim of its way clears it.
 S1               Matches D1 and every queued entry of its line. A transactional match is a
                  conflict. A plain match on a valid line makes the snoop take data.
-                 Queued entries do not match in the cycle in which the victim
-                 invalidation names the line's way, because that invalidation cancels
-                 them.
+                 Queued entries do not match while the victim engine holds the line's
+                 way, because no queued write issues on a held way and the invalidation
+                 cancels them.
 Snoop data       Read from the way in S2 and S3, one row a cycle, and the read holds the
                  way in both cycles. The rows are therefore those that the way holds at
                  the end of the S1 cycle, and a fill into a way that a snoop still reads
@@ -1093,6 +1093,7 @@ Case 6. Snoop in the invalidation cycle of a clean victim (drain-queue model)
   ``pipe-queue-victim-match-broken`` shows the trace, which fails the check that snoop
   data holds only rows of the snooped line.
 
-  *Rule.* A queued drain counts neither as M nor as W in S1 when the victim invalidation
-  of the same cycle names the set and way that S1 hits. Configuration ``pipe-queue``
-  passes with it.
+  *Rule.* A queued drain counts neither as M nor as W in S1 while the fill and victim
+  engine holds the way that S1 hits. The design holds a clean E victim's way in its
+  judging cycle and in its invalidation cycle, and the model merges the two into the
+  invalidation cycle. Configuration ``pipe-queue`` passes with the rule.
