@@ -225,10 +225,10 @@ out is in the protocol model chapter.
 | Pipelines, cycle by cycle | 293,339 | no error |
 | Transactions, two lines, both caches in transactions, with liveness | 5,891,625 | no error (944 s) |
 | Transactions and pipelines as first specified, progress with a lost WB_ACK | | fail as expected |
-| Pipelines with the drain queue, plain stores, victims and SNP_SHARED | 547,478 | no error (153 s) |
-| Pipelines with the drain queue, transactions | 1,272,358 | no error (232 s) |
-| Pipelines with a one-slot drain queue, D0 held for room | 567,670 | no error (114 s) |
-| Drain queue without the same-row order, the S1 match or the D1 events | | each fails as expected |
+| Pipelines with the drain queue, plain stores, victims and SNP_SHARED | 741,701 | no error (146 s) |
+| Pipelines with the drain queue, transactions | 1,273,342 | no error (275 s) |
+| Pipelines with a one-slot drain queue, D0 held for room | 771,301 | no error (165 s) |
+| Drain queue without the same-row order, the S1 match, the D1 events or the S1 rule for a held victim way | | each fails as expected |
 
 Gate-level run (`make gls`, outside CI, here `dv/gls/run.sh` per simulator
 and build as `make gls` calls it), on netlists of `make synth` from the
