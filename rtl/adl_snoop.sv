@@ -212,6 +212,8 @@ module adl_snoop
   logic                           s1_inval;
   logic                           s1_d1_match;
   logic                           s1_fill_way;
+  logic                           s1_q_line;
+  logic                           s1_q_tx_line;
   logic                           s1_q_match;
   logic                           s1_q_tx_match;
   logic                           s1_load_match;
@@ -249,18 +251,20 @@ module adl_snoop
   // No queued write issues on a way that the fill engine holds, and the fill
   // engine writes the new line's first row into a clean victim's way while
   // it holds it, so the queue is not matched then.
-  assign s1_fill_way = |(snp_tag_hit_way_i & fill_resv_ways_i);
-
   always_comb begin
-    s1_q_match = 1'b0;
-    s1_q_tx_match = 1'b0;
+    s1_q_line = 1'b0;
+    s1_q_tx_line = 1'b0;
     for (int unsigned s = 0; s < 4; s++) begin
-      if (dr_q_valid_i[s] && dr_q_line_i[s] == s1_line_q && !s1_fill_way) begin
-        s1_q_match = 1'b1;
-        s1_q_tx_match = s1_q_tx_match | dr_q_tx_i[s];
+      if (dr_q_valid_i[s] && dr_q_line_i[s] == s1_line_q) begin
+        s1_q_line = 1'b1;
+        s1_q_tx_line = s1_q_tx_line | dr_q_tx_i[s];
       end
     end
   end
+
+  assign s1_fill_way   = |(snp_tag_hit_way_i & fill_resv_ways_i);
+  assign s1_q_match    = s1_q_line && !s1_fill_way;
+  assign s1_q_tx_match = s1_q_tx_line && !s1_fill_way;
 
   assign s1_d1_match = dr_d1_valid_i && dr_d1_line_i == s1_line_q;
   assign s1_mesi = s1_q_match ? MesiM : s1_state.mesi;
@@ -920,6 +924,10 @@ module adl_snoop
   c_snoop_drain_queued_plain :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     s1_valid_q && s1_hit && s1_q_match && !s1_q_tx_match && s1_state.mesi == MesiE);
+
+  c_snoop_drain_queued_fill_way :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_hit && s1_q_line && s1_fill_way && s1_state.mesi == MesiE);
 
   c_snoop_commit_masked :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
