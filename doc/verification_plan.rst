@@ -204,6 +204,25 @@ Plain path
        invalidation, and a WB_ACK while the snoop reads the entry.
      -
      - exists
+   * - ``victim_store_snoop``
+     - The least recently used of eight E lines of a set takes a partial
+       store from 16 cycles before to 2 cycles after the fill of a ninth
+       line, and a SNP_SHARED or SNP_INVAL of it from 1 cycle before to 8
+       cycles after that fill. The fill must take the snooped line's way,
+       unless the snoop was answered with data first, and then exactly one
+       other line of the set must be evicted. The reference model checks
+       the snoop data, a peer must read the store afterwards, and the number
+       of cases of each outcome is printed.
+     -
+     - exists
+   * - ``victim_judge_snoop``
+     - As ``victim_store_snoop``, with the store from 10 cycles before to 6
+       cycles after the fill and the snoop from 2 cycles before to 6 cycles
+       after it. A snoop of the same kind to an M line of another set is
+       accepted in the cycle before, so the snoop data port is still
+       reading that line when the victim's snoop reaches S1.
+     -
+     - exists
    * - ``snoop_flood``
      - A snoop every cycle with fills and drains waiting. Fills and drains
        progress and all SNP_RSPs meet their bound.

@@ -365,10 +365,14 @@ endtask
 // Eight E lines of one set are loaded after a reset, x (tag 0) left least recently used, and a
 // load of a ninth line z misses. Counted from the cycle in which z's fill arrives, a partial store
 // to x is accepted store_offset cycles away and a probe of x snoop_offset cycles away. The fill
-// must take x's way. Snoop data is checked byte by byte by the reference model, so it must be x's
-// own value with or without the store, and a peer that reads x afterwards must find the store.
+// must take x's way, unless the snoop is answered with data before x can be chosen: a way whose
+// snoop data is still to be read is never a victim, so z then takes another way. Snoop data is
+// checked byte by byte by the reference model, so it must be x's own value with or without the
+// store, and a peer that reads x afterwards must find the store.
 typedef struct {
   int cases;
+  int evicted;
+  int snoop_first;
   int with_data;
   int without_data;
   int written_back;
@@ -391,15 +395,83 @@ task automatic release_held_reads();
   end
 endtask
 
+// +store_offset, +snoop_offset and +snoop_inval narrow a sweep
+function automatic bit in_sweep(int store_offset, int snoop_offset, int kind);
+  int only;
+  if ($value$plusargs("store_offset=%d", only) && only != store_offset) return 1'b0;
+  if ($value$plusargs("snoop_offset=%d", only) && only != snoop_offset) return 1'b0;
+  if ($value$plusargs("snoop_inval=%d", only) && only != kind) return 1'b0;
+  return 1'b1;
+endfunction
+
+// With every later read still held, the other lines of the set and the incoming line are loaded,
+// and a line that misses has left the set. When none misses, the fill took the victim's way.
+// Otherwise the victim's snoop must have been answered with data, exactly one other line must
+// have left, and after SNP_SHARED the victim must still hit.
+task automatic check_victim_way(line_t victim, line_t lines[$], line_t incoming, int snoop, string what,
+                                output string outcome, inout string unreached, inout string wrong);
+  int unsigned reads[$];
+  longint unsigned start;
+  int gone;
+  int load;
+  string missing;
+
+  /*verilator unroll_disable*/
+  foreach (lines[i]) reads.push_back(u_home.reads_of(lines[i]));
+  reads.push_back(u_home.reads_of(incoming));
+  /*verilator unroll_disable*/
+  foreach (lines[i]) u_core.load(dw_at(lines[i], 2));
+  u_core.load(dw_at(incoming, 2));
+  idle_cycles(40);
+  gone = 0;
+  missing = "";
+  /*verilator unroll_disable*/
+  foreach (lines[i]) begin
+    if (u_home.reads_of(lines[i]) != reads[i]) begin
+      gone++;
+      missing = {missing, $sformatf(" 0x%h", lines[i])};
+    end
+  end
+  if (u_home.reads_of(incoming) != reads[7]) missing = {missing, $sformatf(" 0x%h", incoming)};
+  outcome = "victim evicted";
+  if (missing == "") return;
+  outcome = "another line evicted";
+  if (!seen_snoops[snoop].data) begin
+    unreached = {unreached, $sformatf(" %s: line%s left the set instead of 0x%h, whose snoop was answered %s without data%s;", what,
+                                      missing, victim, seen_snoops[snoop].state.name(),
+                                      either(count_reqs(victim, ReqRdUnique, seen_snoops[snoop].at) != 0,
+                                             $sformatf(" and whose RD_UNIQUE was sent in cycle %0d",
+                                                       first_req_at(victim, ReqRdUnique, seen_snoops[snoop].at)), ""))};
+    return;
+  end
+
+  // snoop first
+  outcome = "snoop first";
+  if (gone != 1 || u_home.reads_of(incoming) != reads[7]) begin
+    wrong = {wrong, $sformatf(" %s: snoop of 0x%h answered with data first, then line%s left the set, expected one other line;",
+                              what, victim, missing)};
+  end
+  if (seen_snoops[snoop].op == SnpShared) begin
+    start = cycle;
+    u_core.load(dw_at(victim, 4));
+    idle_cycles(20);
+    load = latest_load(dw_at(victim, 4));
+    if (load < 0 || u_core.load_log[load].accepted < start || u_core.load_log[load].error ||
+        count_reqs(victim, ReqRdShared, start) != 0) begin
+      wrong = {wrong, $sformatf(" %s: line 0x%h answered SNP_SHARED with data first and missed afterwards;", what, victim)};
+    end
+  end
+endtask
+
 task automatic victim_store_snoop_case(int unsigned set, int store_offset, int snoop_offset, bit inval, string what,
-                                       inout victim_snoop_tally_t tally, inout string unreached);
+                                       inout victim_snoop_tally_t tally, inout string unreached, inout string wrong);
   line_t x;
   line_t z;
   line_t lines[$];
   line_t touches[$];
   int unsigned x_way;
-  int unsigned reads[$];
   longint unsigned start;
+  longint unsigned beats;
   int first_store;
   int fill;
   int snoop;
@@ -409,7 +481,7 @@ task automatic victim_store_snoop_case(int unsigned set, int store_offset, int s
   int step;
   int uniques;
   int write_backs;
-  string missing;
+  string outcome;
   string first;
 
   x = set_line(set, 0);
@@ -456,6 +528,7 @@ task automatic victim_store_snoop_case(int unsigned set, int store_offset, int s
   wait_req(z, ReqRdShared, start, what);
   arm_probe(x, inval, what);
   first_store = u_core.store_log.size();
+  beats = u_home.dut_snoop_data;
 
   // A store, a load, a released read and a fired snoop all reach the port two cycles after the
   // call, so step 16 is two cycles ahead of the fill.
@@ -503,23 +576,17 @@ task automatic victim_store_snoop_case(int unsigned set, int store_offset, int s
     end
   end
 
-  // With every later read still held, the seven other lines and z must hit, so z took x's way.
-  /*verilator unroll_disable*/
-  foreach (lines[i]) reads.push_back(u_home.reads_of(lines[i]));
-  reads.push_back(u_home.reads_of(z));
-  /*verilator unroll_disable*/
-  foreach (lines[i]) u_core.load(dw_at(lines[i], 2));
-  u_core.load(dw_at(z, 2));
-  idle_cycles(40);
-  missing = "";
-  /*verilator unroll_disable*/
-  foreach (lines[i]) if (u_home.reads_of(lines[i]) != reads[i]) missing = {missing, $sformatf(" 0x%h", lines[i])};
-  if (u_home.reads_of(z) != reads[7]) missing = {missing, $sformatf(" 0x%h", z)};
-  if (missing != "") unreached = {unreached, $sformatf(" %s: line%s left the set instead of x;", what, missing)};
+  check_victim_way(x, lines, z, snoop, what, outcome, unreached, wrong);
   uniques = count_reqs(x, ReqRdUnique, start);
   write_backs = count_reqs(x, ReqWrBack, start);
   release_held_reads();
   settle_all();
+
+  // every announced data beat reached the reference model
+  if (u_home.dut_snoop_data - beats != longint'(seen_snoops[snoop].data)) begin
+    fail($sformatf("%s: %0d snoop data beats taken, SNP_RSP announced %0d", what, u_home.dut_snoop_data - beats,
+                   seen_snoops[snoop].data));
+  end
 
   // the store reaches a peer, and no stored byte is left in the core
   peer_holds_stores(1, x, first_store, what);
@@ -527,50 +594,223 @@ task automatic victim_store_snoop_case(int unsigned set, int store_offset, int s
   if (count != 0) fail($sformatf("%s: %0d stored bytes never left the core, first %s", what, count, first));
 
   tally.cases++;
+  if (outcome == "snoop first") tally.snoop_first++;
+  if (outcome == "victim evicted") tally.evicted++;
   if (seen_snoops[snoop].data) tally.with_data++;
   else tally.without_data++;
   if (write_backs != 0) tally.written_back++;
   if (uniques != 0) tally.refetched++;
-  info($sformatf("%s: fill in cycle %0d, answered %s %s data, x written back %0d, RD_UNIQUE of x %0d", what,
+  info($sformatf("%s: fill in cycle %0d, answered %s %s data, %s, x written back %0d, RD_UNIQUE of x %0d", what,
                  seen_fills[fill].at, seen_snoops[snoop].state.name(), either(seen_snoops[snoop].data, "with", "without"),
-                 write_backs, uniques));
+                 outcome, write_backs, uniques));
 endtask
 
-// +store_offset, +snoop_offset and +snoop_inval narrow the sweep
 task automatic test_victim_store_snoop();
   victim_snoop_tally_t tally;
   string unreached;
+  string wrong;
   string what;
   int index;
-  int only_store;
-  int only_snoop;
-  int only_inval;
-  bit one_store;
-  bit one_snoop;
-  bit one_kind;
   tally = '{default: 0};
   unreached = "";
-  one_store = $value$plusargs("store_offset=%d", only_store);
-  one_snoop = $value$plusargs("snoop_offset=%d", only_snoop);
-  one_kind = $value$plusargs("snoop_inval=%d", only_inval);
+  wrong = "";
   /*verilator unroll_disable*/
   for (int store_offset = -16; store_offset <= 2; store_offset++) begin
     /*verilator unroll_disable*/
     for (int snoop_offset = -1; snoop_offset <= 8; snoop_offset++) begin
-      if ((one_store && store_offset != only_store) || (one_snoop && snoop_offset != only_snoop)) continue;
       /*verilator unroll_disable*/
       for (int kind = 0; kind < 2; kind++) begin
-        if (one_kind && kind != only_inval) continue;
+        if (!in_sweep(store_offset, snoop_offset, kind)) continue;
         index = 2 * (10 * (store_offset + 16) + snoop_offset + 1) + kind;
         what = $sformatf("store %0d, %s %0d", store_offset, either(kind != 0, "SNP_INVAL", "SNP_SHARED"), snoop_offset);
-        victim_store_snoop_case(32'(index) % NumSets, store_offset, snoop_offset, kind != 0, what, tally, unreached);
+        victim_store_snoop_case(32'(index) % NumSets, store_offset, snoop_offset, kind != 0, what, tally, unreached, wrong);
       end
     end
   end
-  info($sformatf("%0d cases: snoop answered with data %0d, without data %0d; x written back %0d, store fetched x again %0d",
-                 tally.cases, tally.with_data, tally.without_data, tally.written_back, tally.refetched));
+  info($sformatf("%0d cases: x evicted %0d, snoop first %0d; snoop answered with data %0d, without data %0d; x written back %0d, store fetched x again %0d",
+                 tally.cases, tally.evicted, tally.snoop_first, tally.with_data, tally.without_data, tally.written_back,
+                 tally.refetched));
   if (tally.cases == 0) fail("no offset pair was run");
   if (unreached != "") fail($sformatf("setup not reached:%s", unreached));
+  if (wrong != "") fail($sformatf("victim choice:%s", wrong));
+  finish_test();
+endtask
+
+// v (tag 0 of a set) is E and least recently used, x is M in the next set, and a load of a ninth
+// line n of v's set misses with its fill held. Counted from the cycle in which n's fill arrives, a
+// partial store to v is accepted store_offset cycles away, the snoop of x one cycle before
+// snoop_offset and the snoop of v at snoop_offset, both of one kind. The snoop data port is then
+// still reading x when v's snoop is compared. The checks are those of victim_store_snoop.
+task automatic victim_judge_snoop_case(int unsigned set, int store_offset, int snoop_offset, bit inval, string what,
+                                       inout victim_snoop_tally_t tally, inout string unreached, inout string wrong);
+  line_t v;
+  line_t x;
+  line_t n;
+  line_t lines[$];
+  int unsigned v_way;
+  longint unsigned start;
+  longint unsigned beats;
+  int first_store;
+  int fill;
+  int snoop;
+  int other;
+  int waited;
+  int count;
+  int step;
+  int uniques;
+  int write_backs;
+  string outcome;
+  string first;
+
+  v = set_line(set, 0);
+  n = set_line(set, 8);
+  x = set_line((set + 1) % NumSets, 0);
+  /*verilator unroll_disable*/
+  for (int tag = 1; tag < 8; tag++) lines.push_back(set_line(set, tag));
+  v_way = set % 8;
+  tx_start();
+  fixed_fill_latency(20);
+
+  // one fill at a time, so tag t takes way (set + t) mod 8
+  start = cycle;
+  u_core.load(dw_at(v, 0));
+  wait_idle();
+  /*verilator unroll_disable*/
+  foreach (lines[i]) begin
+    u_core.load(dw_at(lines[i], 0));
+    wait_idle();
+  end
+  fill = fill_of(v, start);
+  if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) fail($sformatf("%s: setup: line 0x%h was not granted E", what, v));
+  /*verilator unroll_disable*/
+  foreach (lines[i]) begin
+    fill = fill_of(lines[i], start);
+    if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) begin
+      fail($sformatf("%s: setup: line 0x%h was not granted E", what, lines[i]));
+    end
+  end
+
+  // v least recently used
+  /*verilator unroll_disable*/
+  for (int order = 0; order < 7; order++) begin
+    u_core.load(dw_at(set_line(set, (8 + touch_order(v_way, order) - v_way) % 8), 6));
+    wait_core_idle();
+  end
+  wait_idle();
+
+  // x made M by a store miss
+  start = cycle;
+  u_core.store(dw_at(x, 2), 8'hff);
+  u_core.control(CtrlFence);
+  wait_idle();
+  expect_ctrl(seen_ctrl.size() - 1, CtrlFence, StatusOk, 0, CauseNone, 8'h00, what);
+  fill = fill_of(x, start);
+  if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE || count_reqs(x, ReqRdUnique, start) != 1) begin
+    fail($sformatf("%s: setup: the store miss of line 0x%h was not granted E", what, x));
+  end
+
+  // n misses with its fill held, and the snoops of x and v wait in that order
+  start = cycle;
+  hold_reads();
+  u_core.load(dw_at(n, 3));
+  wait_req(n, ReqRdShared, start, what);
+  arm_probe(x, inval, what);
+  arm_probe(v, inval, what);
+  first_store = u_core.store_log.size();
+  beats = u_home.dut_snoop_data;
+
+  // step 16 is two cycles ahead of the fill, as in victim_store_snoop
+  /*verilator unroll_disable*/
+  for (step = 0; step <= 24; step++) begin
+    if (step == 16 + store_offset) u_core.store(dw_at(v, 6), 8'hff);
+    if (step == 16) release_read(n, what);
+    if (step == 15 + snoop_offset) fire_snoops();
+    next_cycle();
+  end
+
+  // both snoops answered, n installed, and time for the store to drain or miss
+  waited = 0;
+  while (snoop_since(v, start) < 0 || !seen_snoops[snoop_since(v, start)].answered || snoop_since(x, start) < 0 ||
+         !seen_snoops[snoop_since(x, start)].answered || comp_ack_of(n, start) < 0 || u_core.outstanding_count() != 0 ||
+         u_core.store_log.size() == first_store) begin
+    next_cycle();
+    if (++waited > 400) fail($sformatf("%s: the snoops, the fill of line 0x%h or the store did not complete in 400 cycles", what, n));
+  end
+  idle_cycles(48);
+
+  fill = fill_of(n, start);
+  snoop = snoop_since(v, start);
+  other = snoop_since(x, start);
+  if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) fail($sformatf("%s: setup: line 0x%h was not granted E", what, n));
+  if (seen_snoops[snoop].op != (inval ? SnpInval : SnpShared) || seen_snoops[other].op != seen_snoops[snoop].op) begin
+    fail($sformatf("%s: setup: the probes sent %s and %s", what, seen_snoops[other].op.name(), seen_snoops[snoop].op.name()));
+  end
+  if (longint'(u_core.store_log[first_store].accepted) - longint'(seen_fills[fill].at) != longint'(store_offset) ||
+      longint'(seen_snoops[other].at) + 1 != longint'(seen_snoops[snoop].at) ||
+      longint'(seen_snoops[snoop].at) - longint'(seen_fills[fill].at) != longint'(snoop_offset)) begin
+    unreached = {unreached, $sformatf(" %s: store in cycle %0d, snoops of x and v in cycles %0d and %0d, fill in cycle %0d;", what,
+                                      u_core.store_log[first_store].accepted, seen_snoops[other].at, seen_snoops[snoop].at,
+                                      seen_fills[fill].at)};
+  end
+  if (!seen_snoops[other].data) unreached = {unreached, $sformatf(" %s: the snoop of x carried no data;", what)};
+
+  check_victim_way(v, lines, n, snoop, what, outcome, unreached, wrong);
+  uniques = count_reqs(v, ReqRdUnique, start);
+  write_backs = count_reqs(v, ReqWrBack, start);
+  release_held_reads();
+  settle_all();
+
+  // every announced data beat reached the reference model
+  if (u_home.dut_snoop_data - beats != longint'(seen_snoops[other].data) + longint'(seen_snoops[snoop].data)) begin
+    fail($sformatf("%s: %0d snoop data beats taken, SNP_RSP announced %0d", what, u_home.dut_snoop_data - beats,
+                   int'(seen_snoops[other].data) + int'(seen_snoops[snoop].data)));
+  end
+
+  // the store reaches a peer, and no stored byte is left in the core
+  peer_holds_stores(1, v, first_store, what);
+  count = tb_model_pkg::certain_pending(first);
+  if (count != 0) fail($sformatf("%s: %0d stored bytes never left the core, first %s", what, count, first));
+
+  tally.cases++;
+  if (outcome == "snoop first") tally.snoop_first++;
+  if (outcome == "victim evicted") tally.evicted++;
+  if (seen_snoops[snoop].data) tally.with_data++;
+  else tally.without_data++;
+  if (write_backs != 0) tally.written_back++;
+  if (uniques != 0) tally.refetched++;
+  info($sformatf("%s: fill in cycle %0d, v answered %s %s data, %s, v written back %0d, RD_UNIQUE of v %0d", what,
+                 seen_fills[fill].at, seen_snoops[snoop].state.name(), either(seen_snoops[snoop].data, "with", "without"),
+                 outcome, write_backs, uniques));
+endtask
+
+task automatic test_victim_judge_snoop();
+  victim_snoop_tally_t tally;
+  string unreached;
+  string wrong;
+  string what;
+  int index;
+  tally = '{default: 0};
+  unreached = "";
+  wrong = "";
+  /*verilator unroll_disable*/
+  for (int store_offset = -10; store_offset <= 6; store_offset++) begin
+    /*verilator unroll_disable*/
+    for (int snoop_offset = -2; snoop_offset <= 6; snoop_offset++) begin
+      /*verilator unroll_disable*/
+      for (int kind = 0; kind < 2; kind++) begin
+        if (!in_sweep(store_offset, snoop_offset, kind)) continue;
+        index = 2 * (9 * (store_offset + 10) + snoop_offset + 2) + kind;
+        what = $sformatf("store %0d, %s %0d", store_offset, either(kind != 0, "SNP_INVAL", "SNP_SHARED"), snoop_offset);
+        victim_judge_snoop_case(32'(index) % NumSets, store_offset, snoop_offset, kind != 0, what, tally, unreached, wrong);
+      end
+    end
+  end
+  info($sformatf("%0d cases: v evicted %0d, snoop first %0d; v answered with data %0d, without data %0d; v written back %0d, store fetched v again %0d",
+                 tally.cases, tally.evicted, tally.snoop_first, tally.with_data, tally.without_data, tally.written_back,
+                 tally.refetched));
+  if (tally.cases == 0) fail("no offset pair was run");
+  if (unreached != "") fail($sformatf("setup not reached:%s", unreached));
+  if (wrong != "") fail($sformatf("victim choice:%s", wrong));
   finish_test();
 endtask
 
@@ -578,3 +818,4 @@ endtask
 `ADL_TEST(sig_victim_tag_race, test_sig_victim_tag_race())
 `ADL_TEST(store_drops_entries, test_store_drops_entries())
 `ADL_TEST(victim_store_snoop, test_victim_store_snoop())
+`ADL_TEST(victim_judge_snoop, test_victim_judge_snoop())
