@@ -373,6 +373,7 @@ typedef struct {
   int cases;
   int evicted;
   int snoop_first;
+  int upgrade_first;
   int with_data;
   int without_data;
   int written_back;
@@ -406,8 +407,10 @@ endfunction
 
 // With every later read still held, the other lines of the set and the incoming line are loaded,
 // and a line that misses has left the set. When none misses, the fill took the victim's way.
-// Otherwise the victim's snoop must have been answered with data, exactly one other line must
-// have left, and after SNP_SHARED the victim must still hit.
+// Otherwise the victim's snoop must have been answered with data, or SNP_SHARED must have left
+// the victim S without data and its store must have sent RD_UNIQUE for it, whose MSHR keeps the
+// way from victim choice. Exactly one other line must have left, and after SNP_SHARED the victim
+// must still hit.
 task automatic check_victim_way(line_t victim, line_t lines[$], line_t incoming, int snoop, string what,
                                 output string outcome, inout string unreached, inout string wrong);
   int unsigned reads[$];
@@ -436,7 +439,10 @@ task automatic check_victim_way(line_t victim, line_t lines[$], line_t incoming,
   outcome = "victim evicted";
   if (missing == "") return;
   outcome = "another line evicted";
-  if (!seen_snoops[snoop].data) begin
+  if (!seen_snoops[snoop].data && seen_snoops[snoop].op == SnpShared && seen_snoops[snoop].state == MesiS &&
+      count_reqs(victim, ReqRdUnique, seen_snoops[snoop].at) != 0) begin
+    outcome = "upgrade first";
+  end else if (!seen_snoops[snoop].data) begin
     unreached = {unreached, $sformatf(" %s: line%s left the set instead of 0x%h, whose snoop was answered %s without data%s;", what,
                                       missing, victim, seen_snoops[snoop].state.name(),
                                       either(count_reqs(victim, ReqRdUnique, seen_snoops[snoop].at) != 0,
@@ -445,11 +451,11 @@ task automatic check_victim_way(line_t victim, line_t lines[$], line_t incoming,
     return;
   end
 
-  // snoop first
-  outcome = "snoop first";
+  // snoop first, or the upgrade after SNP_SHARED first
+  if (outcome != "upgrade first") outcome = "snoop first";
   if (gone != 1 || u_home.reads_of(incoming) != reads[7]) begin
-    wrong = {wrong, $sformatf(" %s: snoop of 0x%h answered with data first, then line%s left the set, expected one other line;",
-                              what, victim, missing)};
+    wrong = {wrong, $sformatf(" %s: %s for 0x%h, then line%s left the set, expected one other line;",
+                              what, outcome, victim, missing)};
   end
   if (seen_snoops[snoop].op == SnpShared) begin
     start = cycle;
@@ -458,7 +464,7 @@ task automatic check_victim_way(line_t victim, line_t lines[$], line_t incoming,
     load = latest_load(dw_at(victim, 4));
     if (load < 0 || u_core.load_log[load].accepted < start || u_core.load_log[load].error ||
         count_reqs(victim, ReqRdShared, start) != 0) begin
-      wrong = {wrong, $sformatf(" %s: line 0x%h answered SNP_SHARED with data first and missed afterwards;", what, victim)};
+      wrong = {wrong, $sformatf(" %s: line 0x%h answered SNP_SHARED (%s) and missed afterwards;", what, victim, outcome)};
     end
   end
 endtask
@@ -595,6 +601,7 @@ task automatic victim_store_snoop_case(int unsigned set, int store_offset, int s
 
   tally.cases++;
   if (outcome == "snoop first") tally.snoop_first++;
+  if (outcome == "upgrade first") tally.upgrade_first++;
   if (outcome == "victim evicted") tally.evicted++;
   if (seen_snoops[snoop].data) tally.with_data++;
   else tally.without_data++;
@@ -627,8 +634,8 @@ task automatic test_victim_store_snoop();
       end
     end
   end
-  info($sformatf("%0d cases: x evicted %0d, snoop first %0d; snoop answered with data %0d, without data %0d; x written back %0d, store fetched x again %0d",
-                 tally.cases, tally.evicted, tally.snoop_first, tally.with_data, tally.without_data, tally.written_back,
+  info($sformatf("%0d cases: x evicted %0d, snoop first %0d, upgrade first %0d; snoop answered with data %0d, without data %0d; x written back %0d, store fetched x again %0d",
+                 tally.cases, tally.evicted, tally.snoop_first, tally.upgrade_first, tally.with_data, tally.without_data, tally.written_back,
                  tally.refetched));
   if (tally.cases == 0) fail("no offset pair was run");
   if (unreached != "") fail($sformatf("setup not reached:%s", unreached));
@@ -773,6 +780,7 @@ task automatic victim_judge_snoop_case(int unsigned set, int store_offset, int s
 
   tally.cases++;
   if (outcome == "snoop first") tally.snoop_first++;
+  if (outcome == "upgrade first") tally.upgrade_first++;
   if (outcome == "victim evicted") tally.evicted++;
   if (seen_snoops[snoop].data) tally.with_data++;
   else tally.without_data++;
@@ -805,8 +813,8 @@ task automatic test_victim_judge_snoop();
       end
     end
   end
-  info($sformatf("%0d cases: v evicted %0d, snoop first %0d; v answered with data %0d, without data %0d; v written back %0d, store fetched v again %0d",
-                 tally.cases, tally.evicted, tally.snoop_first, tally.with_data, tally.without_data, tally.written_back,
+  info($sformatf("%0d cases: v evicted %0d, snoop first %0d, upgrade first %0d; v answered with data %0d, without data %0d; v written back %0d, store fetched v again %0d",
+                 tally.cases, tally.evicted, tally.snoop_first, tally.upgrade_first, tally.with_data, tally.without_data, tally.written_back,
                  tally.refetched));
   if (tally.cases == 0) fail("no offset pair was run");
   if (unreached != "") fail($sformatf("setup not reached:%s", unreached));
