@@ -209,8 +209,9 @@ Plain path
        store from 16 cycles before to 2 cycles after the fill of a ninth
        line, and a SNP_SHARED or SNP_INVAL of it from 1 cycle before to 8
        cycles after that fill. The fill must take the snooped line's way,
-       unless the snoop was answered with data first, and then exactly one
-       other line of the set must be evicted. The reference model checks
+       unless the snoop was answered with data first or SNP_SHARED left the
+       line S and its store sent RD_UNIQUE first, and then exactly one other
+       line of the set must be evicted. The reference model checks
        the snoop data, a peer must read the store afterwards, and the number
        of cases of each outcome is printed.
      -
