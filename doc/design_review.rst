@@ -308,11 +308,11 @@ A code review of the complete block, both builds, found the cases below.
        ways from flops a cycle ahead, the pipe and the data array compute the
        load and drain grants from the same signals, the urgency is a flop,
        and the victim choice, the victim invalidation and the fill tag write
-       leave their units from flops. Unit by unit the design meets 2,500 ps
-       with +136.1 ps (adl-base) and +205.0 ps (adl-sig), but 5 crossings
-       in each build keep less than 300 ps, on paths from the fill engine,
-       the snoop's S2 way and the queue's slots through the queue's choice
-       to the load's pseudo-LRU touch. ``adl_tag`` is 38,618 cells. The miss is
+       leave their units from flops. Unit by unit adl-base meets 2,500 ps
+       with +156.7 ps and adl-sig misses it by 89.9 ps, and 3 and 5
+       crossings keep less than 300 ps, on paths from the fill engine and
+       the snoop's S2 way through the queue's choice to the load's pseudo-LRU
+       touch. ``adl_tag`` is 39,284 cells. The miss is
        listed as a known issue.
      - built, target missed
      - ``make synth`` (crossing table). ``adl_tag`` as a block finished

@@ -159,7 +159,7 @@ excluded with their reasons.
 | Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.6% | `make test` |
 | Signature false positives, 1,000 snoops to unread lines after 208 R-line evictions | reported | 1.6% (estimate 1.24%) | `make test` |
 | Lines and branches covered, each build | at least 90% | 98.9% and 99.0% (adl-base), 99.1% and 99.2% (adl-sig) | `make coverage` |
-| Clock, both builds, before placement | 400 MHz | met by the whole design and unit by unit (+136.1 ps adl-base, +205.0 ps adl-sig), with 5 crossings in each build short of their 300 ps budget, see below | `make synth` |
+| Clock, both builds, before placement | 400 MHz | met by the whole design, and unit by unit in adl-base (+156.7 ps) but missed unit by unit in adl-sig (-89.9 ps), with 3 and 5 crossings short of their 300 ps budget, see below | `make synth` |
 | Clock, both builds, after layout | 400 MHz | not met, no top laid out; four adl-base blocks routed, see the known issues | `make pnr` |
 
 Synthesis (`make synth NUM_CORES=3`, before placement, data pins only, ideal
@@ -169,21 +169,24 @@ found in either build).
 
 | Build | Cells | Flops | Macros | Setup WNS, slow corner | Hold WNS, slow corner | Setup WNS, fast corner | Hold WNS, fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| adl-base | 130,464 | 14,838 | 10 | +246.8 ps | +35.3 ps | +1335.5 ps | +18.5 ps |
-| adl-sig | 142,424 | 16,892 | 10 | +231.7 ps | +35.3 ps | +1306.7 ps | +14.9 ps |
+| adl-base | 131,076 | 14,838 | 10 | +363.3 ps | +35.3 ps | +1345.2 ps | +18.5 ps |
+| adl-sig | 143,173 | 16,892 | 10 | +258.8 ps | +35.3 ps | +1369.4 ps | +9.9 ps |
 
 `make synth` also synthesizes the design unit by unit, prints cells and
 flops per unit, times the units together at the slow corner and prints the
 worst setup and hold path of every crossing between blocks, with the units
 each path runs through. It fails when a crossing keeps less than 300 ps of
 setup slack or any path misses the clock (Microarchitecture, section Port
-budgets). Unit by unit the design meets 400 MHz with +136.1 ps in adl-base
-and +205.0 ps in adl-sig, but 5 of 37 crossings in adl-base and 5 of 40 in
+budgets). Unit by unit adl-base meets 400 MHz with +156.7 ps and adl-sig
+misses it by 89.9 ps, and 3 of 36 crossings in adl-base and 5 of 40 in
 adl-sig keep less than 300 ps of setup slack, so `make synth` fails. The
-worst paths run from the fill engine's flops, the snoop's S2 way or the drain
-queue's slots through the queue's choice to the load's grant and its
-pseudo-LRU touch in `adl_tag`. Hold slack is at least +35.3 ps in both
-builds. `adl_tag` is 38,618 cells in adl-base.
+worst paths run from the fill engine's flops or the snoop's S2 way through
+the drain queue's choice to the load's pseudo-LRU touch in `adl_tag`. The
+figures move between runs on logically equal RTL: a run whose only
+difference was the snoop's queue match written as one loop (the same logic)
+gave +136.1 ps and +205.0 ps unit by unit, with 5 crossings short in each
+build, on the same paths, which do not pass through `adl_snoop`. Hold slack
+is at least +35.3 ps in both builds. `adl_tag` is 39,284 cells in adl-base.
 
 Both builds are above the 40,000 cells at which layout runs whole, so `make
 pnr` hardens seven units as blocks (`adl_tag`, `adl_pipe`, `adl_data` and
@@ -259,9 +262,11 @@ values.
   1.09 tag-macro enables. Tag-first access reads a tag macro before the one
   data way of a lookup, so a hit that reads its way costs two enables, and
   only the row buffer saves the data enable.
-- `make synth` fails on the crossing budgets: unit by unit the design meets
-  400 MHz before placement, but 5 crossings in each build keep less than
-  the 300 ps of setup slack that layout as blocks needs (figures above),
+- `make synth` fails on the crossing budgets: before placement 3 crossings
+  in adl-base and 5 in adl-sig keep less than the 300 ps of setup slack that
+  layout as blocks needs, and unit by unit adl-sig misses 400 MHz by 89.9 ps
+  on the path from the fill engine through the drain queue to the load's
+  pseudo-LRU touch (figures above, which vary by up to 300 ps between runs),
   after two attempts at the budgets. The
   microarchitecture chapter, section Crossings, lists the paths that still
   cross two unit boundaries in one cycle (the drain write report, the load
