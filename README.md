@@ -266,7 +266,7 @@ values.
   in adl-base and 5 in adl-sig keep less than the 300 ps of setup slack that
   layout as blocks needs, and unit by unit adl-sig misses 400 MHz by 89.9 ps
   on the path from the fill engine through the drain queue to the load's
-  pseudo-LRU touch (figures above, which vary by up to 300 ps between runs),
+  pseudo-LRU touch (figures above, which moved by up to 295 ps between runs),
   after two attempts at the budgets. The
   microarchitecture chapter, section Crossings, lists the paths that still
   cross two unit boundaries in one cycle (the drain write report, the load
