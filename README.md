@@ -120,27 +120,27 @@ testbenches. Repeated builds share a ccache cache when ccache is installed,
 and every mutant copy compiles into the cache of the tree.
 
 One `.ci/run` on a clean clone of main with an empty HOME and an empty
-compiler cache, on this 8-core machine with nothing else running, took 24.7
-minutes and 139 CPU minutes (user and system time of every process), against
-the aims of 40 minutes and 160 CPU minutes.
+compiler cache, on this 8-core machine with nothing else running, took 31.8
+minutes and 174 CPU minutes (user and system time of every process), against
+the aims of 40 minutes and 160 CPU minutes (see the known issues).
 
 | Step | Wall | CPU | Result |
 | --- | --- | --- | --- |
-| `make lint` | 5 s | 5 s | passed |
-| `make elab` | 19 s | 19 s | passed |
-| `make test COVERAGE=1` | 386 s | 2,955 s | 286 passed, 0 failed, 4 known |
-| `make coverage COVERAGE_RUN=0` | 4 s | 4 s | passed |
-| `make formal` | 566 s | 2,669 s | 19 tasks passed |
-| `make mutants` | 502 s | 2,710 s | 86 killed, m25 waived |
+| `make lint` | 6 s | 6 s | passed |
+| `make elab` | 18 s | 18 s | passed |
+| `make test COVERAGE=1` | 530 s | 3,728 s | 297 passed, 0 failed, 4 known |
+| `make coverage COVERAGE_RUN=0` | 5 s | 5 s | passed |
+| `make formal` | 789 s | 3,579 s | 19 tasks passed |
+| `make mutants` | 556 s | 3,089 s | 89 killed, m25 waived |
 
-Coverage of the top-level tests (`make coverage`): 129 of the 135 cover
+Coverage of the top-level tests (`make coverage`): 130 of the 136 cover
 points in the RTL are hit in at least one build, and the other six are
 excluded with their reasons.
 
 | Build | Lines | Branches |
 | --- | --- | --- |
-| adl-base | 2,384 of 2,410 (98.9%) | 1,032 of 1,042 (99.0%) |
-| adl-sig | 2,420 of 2,442 (99.1%) | 1,048 of 1,056 (99.2%) |
+| adl-base | 2,386 of 2,412 (98.9%) | 1,032 of 1,042 (99.0%) |
+| adl-sig | 2,422 of 2,444 (99.1%) | 1,048 of 1,056 (99.2%) |
 
 ## Measured results
 
@@ -213,7 +213,7 @@ downgrade with data at 6, a snoop meeting a WR_BACK and the first snoop data
 beat at 11 and a WR_BACK data beat at 14. A `race` task reaches a write-back
 that leaves after a snoop took its line (see the known issues). The same
 rules run in every top-level test, in a checker bound to `adl_l1`. `make
-mutants` runs 87 deliberate one-line RTL faults: 86 are killed and one
+mutants` runs 90 deliberate one-line RTL faults: 89 are killed and one
 (m25) is waived as equivalent, with its proof in `make formal`.
 
 Protocol models (`make model MODEL_THREADS=2`, outside CI; the last row with
@@ -319,6 +319,12 @@ values.
   and fill traffic on the load's way is outside it.
 - `adl_tag` keeps its drain copy 1 grant and D2 state ports, which no unit
   uses since the drain computes its own grant and the queue reads no state.
+- One `.ci/run` takes 174 CPU minutes against the aim of 160 (31.8 minutes
+  wall on 8 cores, figures above). `make test` (62 CPU minutes) and `make
+  formal` (60) take most of it, and the snoop sweeps around victim and
+  upgrade fills added 11 test runs. Spread over 2 cores, its CPU time comes
+  to 87 minutes, inside the 120 minutes that CI allows (not measured on 2
+  cores).
 - Mutant m85 sets a flag that feeds only an assertion of `adl_pipe_dqueue`,
   and m88 is killed by the one-client-per-macro assertion of `adl_data`
   rather than by the testbench's model.
