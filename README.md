@@ -182,10 +182,11 @@ misses it by 89.9 ps, and 3 of 36 crossings in adl-base and 5 of 40 in
 adl-sig keep less than 300 ps of setup slack, so `make synth` fails. The
 worst paths run from the fill engine's flops or the snoop's S2 way through
 the drain queue's choice to the load's pseudo-LRU touch in `adl_tag`. The
-figures move between runs on logically equal RTL: a run whose only
-difference was the snoop's queue match written as one loop (the same logic)
-gave +136.1 ps and +205.0 ps unit by unit, with 5 crossings short in each
-build, on the same paths, which do not pass through `adl_snoop`. Hold slack
+figures repeat exactly on the same RTL (two runs), but move with logically
+equal RTL: a run whose only difference was the snoop's queue match written
+as one loop (the same logic) gave +136.1 ps and +205.0 ps unit by unit, with
+5 crossings short in each build, on the same paths, which do not pass
+through `adl_snoop`. Hold slack
 is at least +35.3 ps in both builds. `adl_tag` is 39,284 cells in adl-base.
 
 Both builds are above the 40,000 cells at which layout runs whole, so `make
@@ -266,7 +267,8 @@ values.
   in adl-base and 5 in adl-sig keep less than the 300 ps of setup slack that
   layout as blocks needs, and unit by unit adl-sig misses 400 MHz by 89.9 ps
   on the path from the fill engine through the drain queue to the load's
-  pseudo-LRU touch (figures above, which moved by up to 295 ps between runs),
+  pseudo-LRU touch (figures above, which moved by up to 295 ps with a
+  logically equal form of the snoop's queue match),
   after two attempts at the budgets. The
   microarchitecture chapter, section Crossings, lists the paths that still
   cross two unit boundaries in one cycle (the drain write report, the load
