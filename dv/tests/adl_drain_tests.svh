@@ -70,6 +70,16 @@ function automatic int unsigned touch_order(int unsigned way, int unsigned step)
   return way ^ (step + 1);
 endfunction
 
+// one load of the line in each other way, in that order, so the line in way is the victim
+task automatic make_least_recent(int unsigned set, int unsigned way);
+  /*verilator unroll_disable*/
+  for (int step = 0; step < 7; step++) begin
+    u_core.load(dw_at(set_line(set, (8 + touch_order(way, step) - way) % 8), 6));
+    wait_core_idle();
+  end
+  wait_idle();
+endtask
+
 // store and snoop trials
 
 typedef enum int {
@@ -257,12 +267,7 @@ task automatic victim_trial(int unsigned set, bit dirty, int offset, int mode, s
     u_core.load(dw_at(busy_line, 0));
     wait_idle();
   end
-  /*verilator unroll_disable*/
-  for (int step = 0; step < 7; step++) begin
-    u_core.load(dw_at(set_line(set, (8 + touch_order(way, step) - way) % 8), 6));
-    wait_core_idle();
-  end
-  wait_idle();
+  make_least_recent(set, way);
 
   start = cycle;
   uniques = u_home.unique_reads_of(victim);

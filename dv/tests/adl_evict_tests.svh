@@ -171,12 +171,7 @@ task automatic victim_snoop_trial(int unsigned set, evict_mode_e mode, bit inval
     txn = u_core.program_txn;
     u_core.load(dw_at(x, 5));
   end
-  /*verilator unroll_disable*/
-  for (int step = 0; step < 7; step++) begin
-    u_core.load(dw_at(set_line(set, (8 + touch_order(way, step) - way) % 8), 6));
-    wait_core_idle();
-  end
-  wait_idle();
+  make_least_recent(set, way);
 
   // the miss to z held, then the transaction of VictimTxStore
   hold_reads();

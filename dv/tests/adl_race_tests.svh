@@ -469,6 +469,29 @@ task automatic check_victim_way(line_t victim, line_t lines[$], line_t incoming,
   end
 endtask
 
+// One fill at a time, so tag t takes way (set + t) mod 8, and every line must be granted E.
+task automatic load_set_exclusive(line_t victim, line_t lines[$], string what);
+  longint unsigned start;
+  int fill;
+  start = cycle;
+  u_core.load(dw_at(victim, 0));
+  wait_idle();
+  /*verilator unroll_disable*/
+  foreach (lines[i]) begin
+    u_core.load(dw_at(lines[i], 0));
+    wait_idle();
+  end
+  fill = fill_of(victim, start);
+  if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) fail($sformatf("%s: setup: line 0x%h was not granted E", what, victim));
+  /*verilator unroll_disable*/
+  foreach (lines[i]) begin
+    fill = fill_of(lines[i], start);
+    if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) begin
+      fail($sformatf("%s: setup: line 0x%h was not granted E", what, lines[i]));
+    end
+  end
+endtask
+
 task automatic victim_store_snoop_case(int unsigned set, int store_offset, int snoop_offset, bit inval, string what,
                                        inout victim_snoop_tally_t tally, inout string unreached, inout string wrong);
   line_t x;
@@ -500,32 +523,8 @@ task automatic victim_store_snoop_case(int unsigned set, int store_offset, int s
   tx_start();
   fixed_fill_latency(20);
 
-  // one fill at a time, so tag t takes way (set + t) mod 8
-  start = cycle;
-  u_core.load(dw_at(x, 0));
-  wait_idle();
-  /*verilator unroll_disable*/
-  foreach (lines[i]) begin
-    u_core.load(dw_at(lines[i], 0));
-    wait_idle();
-  end
-  fill = fill_of(x, start);
-  if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) fail($sformatf("%s: setup: line 0x%h was not granted E", what, x));
-  /*verilator unroll_disable*/
-  foreach (lines[i]) begin
-    fill = fill_of(lines[i], start);
-    if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) begin
-      fail($sformatf("%s: setup: line 0x%h was not granted E", what, lines[i]));
-    end
-  end
-
-  // x least recently used
-  /*verilator unroll_disable*/
-  for (int order = 0; order < 7; order++) begin
-    u_core.load(dw_at(set_line(set, (8 + touch_order(x_way, order) - x_way) % 8), 6));
-    wait_core_idle();
-  end
-  wait_idle();
+  load_set_exclusive(x, lines, what);
+  make_least_recent(set, x_way);
 
   // z misses with its fill held, and the probe of x waits
   start = cycle;
@@ -678,32 +677,8 @@ task automatic victim_judge_snoop_case(int unsigned set, int store_offset, int s
   tx_start();
   fixed_fill_latency(20);
 
-  // one fill at a time, so tag t takes way (set + t) mod 8
-  start = cycle;
-  u_core.load(dw_at(v, 0));
-  wait_idle();
-  /*verilator unroll_disable*/
-  foreach (lines[i]) begin
-    u_core.load(dw_at(lines[i], 0));
-    wait_idle();
-  end
-  fill = fill_of(v, start);
-  if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) fail($sformatf("%s: setup: line 0x%h was not granted E", what, v));
-  /*verilator unroll_disable*/
-  foreach (lines[i]) begin
-    fill = fill_of(lines[i], start);
-    if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) begin
-      fail($sformatf("%s: setup: line 0x%h was not granted E", what, lines[i]));
-    end
-  end
-
-  // v least recently used
-  /*verilator unroll_disable*/
-  for (int order = 0; order < 7; order++) begin
-    u_core.load(dw_at(set_line(set, (8 + touch_order(v_way, order) - v_way) % 8), 6));
-    wait_core_idle();
-  end
-  wait_idle();
+  load_set_exclusive(v, lines, what);
+  make_least_recent(set, v_way);
 
   // x made M by a store miss
   start = cycle;
