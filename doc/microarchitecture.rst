@@ -169,7 +169,10 @@ Load pipeline
        for the row, unless the row buffer holds it or the store buffer
        supplies all enabled bytes. A transactional hit sets R at the end of
        the C1 cycle in which it reads its row, not in a cycle in which it
-       loses its way. The set's pseudo-LRU bits are updated. A miss is
+       loses its way. The set's pseudo-LRU bits are updated. The touch
+       reaches ``adl_tag`` from flops in the next cycle, and ``adl_tag``
+       folds it into the state it gives, so every reader sees R and the
+       pseudo-LRU as if written at the end of the read cycle. A miss is
        handed to ``adl_miss``.
    * - C2
      - The doubleword is selected from the row, the store-buffer bytes are

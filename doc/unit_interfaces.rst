@@ -15,8 +15,9 @@ Shared tag state
 The MESI, R and W flops of every line and the seven tree pseudo-LRU bits
 of every set are held in ``adl_tag``. A unit reads them through set-indexed
 read ports: it drives a set and receives, in the same cycle, the eight ways
-of that set as held in the flops before the current edge, and the fill
-engine also receives the set's pseudo-LRU bits. No port carries the state of
+of that set as held in the flops before the current edge, with the load
+touch of the cycle applied (below), and the fill engine also receives the
+set's pseudo-LRU bits. No port carries the state of
 every line. The ports are listed with the unit that owns them below. A unit
 that looks at two sets in one cycle has a port for each, and ports that
 would always carry the same set are merged.
@@ -41,6 +42,18 @@ invalidate, gang clear, snoop update, victim invalidate, fill install, clean
 acknowledge, drain write, load touch. A snoop update only lowers the state
 (I below S below E below M), so a snoop never revives a line that a victim
 invalidate has just removed.
+
+The load touch is reported one cycle after the read it belongs to, from
+flops of the load pipe, and ``adl_tag`` applies it as a write of the read
+cycle. The R bit and the pseudo-LRU bits that the read ports give in the
+cycle of the report, and the flops after it, are those that writing the touch
+in the read cycle, in the order above, would have given. The touch's R is
+dropped when the gang clear or invalidate came in the read cycle, and the
+nodes of its path that a drain write or fill install of the read cycle set
+keep their values. ``adl_tag`` registers the gang signals and the set and
+way of the drain writes and the fill install for this, and the load pipe
+never touches a line that a victim invalidate or a snoop update to I
+removes in the read cycle.
 
 Load pipe and tag copy 0
 ------------------------
@@ -80,10 +93,12 @@ Load pipe and tag copy 0
      - line state of the set of the load in C1, taken from the C1 request
        flop
    * - ``ld_touch_valid``, ``ld_touch_set``, ``ld_touch_way``, ``ld_touch_tx``
-     - pipe to tag
-     - C1 hit in the cycle in which it reads its row: the pseudo-LRU of the
-       set is updated, and R is set when ``ld_touch_tx`` is high.
-       ``ld_touch_tx`` is low in ABORTED and in the abort cycle.
+     - pipe to tag, from flops
+     - C1 hit in the previous cycle, which read its row or took every byte
+       from the store buffer in that cycle: the pseudo-LRU of the set is
+       updated, and R is set when ``ld_touch_tx`` is high, both as of that
+       read cycle (section Shared tag state). ``ld_touch_tx`` is low when the
+       read cycle was in ABORTED or was the abort cycle.
 
 Drain pipe and tag copy 1
 -------------------------

@@ -1007,6 +1007,13 @@ module adl_l1
   ))
   else $error("abort report changed before abort_ready_i");
 
+  // a transactional load touch, reported in the cycle after its read, reaches
+  // the R flops on a running gated clock
+  a_touch_clocked :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+    ld_touch_valid && ld_touch_tx |-> gate_en)
+  else $error("transactional load touch while the R and W clock is stopped");
+
   // the reservations name the ways of the snoop and fill accesses of their cycle
   a_resv_ways :
   assert property (@(posedge clk_i) disable iff (!rst_sync_n)

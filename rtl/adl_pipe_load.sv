@@ -225,10 +225,40 @@ module adl_pipe_load
 
   assign ld_tag_line_o = tag_line_q;
 
-  assign ld_touch_valid_o = c1_to_c2 & c1_hit;
-  assign ld_touch_set_o = c1_set;
-  assign ld_touch_way_o = way_index(c1_way_hot);
-  assign ld_touch_tx_o = c1_tx & ~tx_aborted_i;
+  // The touch of a hit is reported from flops in the cycle after the read,
+  // because the read follows the data grant, which is decided late in the
+  // cycle. adl_tag folds it into the state of that cycle as if it had been
+  // applied in the read cycle.
+  logic c1_touch;
+  logic c1_touch_tx;
+  logic touch_valid_q;
+  logic [SetWidth-1:0] touch_set_q;
+  logic [WayWidth-1:0] touch_way_q;
+  logic touch_tx_q;
+
+  assign c1_touch = c1_to_c2 & c1_hit;
+  assign c1_touch_tx = c1_tx & ~tx_aborted_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_valid_q <= 1'b0;
+      touch_set_q <= '0;
+      touch_way_q <= '0;
+      touch_tx_q <= 1'b0;
+    end else begin
+      touch_valid_q <= c1_touch;
+      if (c1_touch) begin
+        touch_set_q <= c1_set;
+        touch_way_q <= way_index(c1_way_hot);
+        touch_tx_q <= c1_touch_tx;
+      end
+    end
+  end
+
+  assign ld_touch_valid_o = touch_valid_q;
+  assign ld_touch_set_o = touch_set_q;
+  assign ld_touch_way_o = touch_way_q;
+  assign ld_touch_tx_o = touch_tx_q;
 
   assign ld_miss_valid_o = c1_miss;
   assign ld_miss_o.id = c1_req_q.id;
@@ -465,7 +495,7 @@ module adl_pipe_load
 
   a_touch_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ld_touch_valid_o |-> ld_state_i[ld_touch_way_o].mesi != MesiI)
+                   c1_touch |-> ld_state_i[way_index(c1_way_hot)].mesi != MesiI)
   else $error("touch of an invalid line");
 
   a_rsp_known :
@@ -493,7 +523,7 @@ module adl_pipe_load
 
   a_touch_tx_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ld_touch_valid_o && ld_touch_tx_o |-> !tx_aborted_i && !tx_abort_i)
+                   c1_touch && c1_touch_tx |-> !tx_aborted_i && !tx_abort_i)
   else $error("load sets R while the transaction is aborted");
 
   a_miss_tx_active :
@@ -545,13 +575,13 @@ module adl_pipe_load
 
   // transactional loads
   c_load_tx_hit :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) ld_touch_valid_o && ld_touch_tx_o);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) c1_touch && c1_touch_tx);
 
   c_load_tx_miss :
   cover property (@(posedge clk_i) disable iff (!rst_ni) ld_miss_valid_o && ld_miss_o.tx);
 
   c_load_aborted_hit :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) ld_touch_valid_o && tx_aborted_i);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) c1_touch && tx_aborted_i);
 
   c_load_tx_abort_c1 :
   cover property (@(posedge clk_i) disable iff (!rst_ni) c1_valid_q && c1_tx_q && tx_abort_i);

@@ -27,6 +27,7 @@ module adl_tag
     output logic                     ld_tag_gnt_o,
     input  logic [LineAddrWidth-1:0] ld_tag_line_i,
     output logic [      NumWays-1:0] ld_tag_hit_way_o,
+    // the touch of a hit that read its row in the previous cycle
     input  logic                     ld_touch_valid_i,
     input  logic [     SetWidth-1:0] ld_touch_set_i,
     input  logic [     WayWidth-1:0] ld_touch_way_i,
@@ -104,6 +105,19 @@ module adl_tag
       node = 2 * node + 1 + 32'(way[WayWidth-1-level]);
     end
     return next;
+  endfunction
+
+  // the node bits that a touch of the way sets
+  function automatic logic [LruBits-1:0] lru_path(input logic [WayWidth-1:0] way);
+    logic [LruBits-1:0] path;
+    int unsigned node;
+    path = '0;
+    node = 0;
+    for (int level = 0; level < WayWidth; level++) begin
+      path[node] = 1'b1;
+      node = 2 * node + 1 + 32'(way[WayWidth-1-level]);
+    end
+    return path;
   endfunction
 
   function automatic logic [NumWays-1:0] tag_match(input tag_row_t row,
@@ -253,30 +267,86 @@ module adl_tag
   adl_mesi_e [NumSets-1:0][NumWays-1:0] mesi_q;
   adl_mesi_e [NumSets-1:0][NumWays-1:0] mesi_d;
   logic      [NumSets-1:0][NumWays-1:0] r_q;
+  logic      [NumSets-1:0][NumWays-1:0] r_cur;
   logic      [NumSets-1:0][NumWays-1:0] r_d;
   logic      [NumSets-1:0][NumWays-1:0] w_q;
   logic      [NumSets-1:0][NumWays-1:0] w_d;
   logic      [NumSets-1:0][LruBits-1:0] lru_q;
+  logic      [NumSets-1:0][LruBits-1:0] lru_cur;
   logic      [NumSets-1:0][LruBits-1:0] lru_d;
 
-  // Each field takes the first writer in the order gang invalidate, gang clear, snoop, victim,
-  // fill, clean ack, drain, load touch. The snoop is a ceiling over the writers below it, so a
-  // victim invalidate of the same cycle still wins. A transactional touch sets R beside a fill
-  // too, because a load can hit the S copy of an upgrade as its tag is written. A transactional
-  // drain write in the abort cycle counts as a W line, because its data must not survive the abort.
+  // The load touch arrives one cycle after its read, and R and the
+  // pseudo-LRU that this cycle's readers see (r_cur, lru_cur) are the flops
+  // with that touch applied as in its read cycle. Its R is dropped when the
+  // sets were cleared in the read cycle. The load pipe turns a hit on a line
+  // invalidated in that cycle into a miss, so no other clear meets a touch.
+  // Its pseudo-LRU bits are set except the nodes that a drain write or a fill
+  // install of the read cycle set after it.
+  logic                                  gang_q;
+  logic [2:0]                            later_valid_q;
+  logic [2:0][SetWidth-1:0]              later_set_q;
+  logic [2:0][WayWidth-1:0]              later_way_q;
+  logic [LruBits-1:0]                    touch_keep;
+  logic                                  touch_r;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gang_q <= 1'b0;
+      later_valid_q <= '0;
+      later_set_q <= '0;
+      later_way_q <= '0;
+    end else begin
+      gang_q <= tx_gang_clear_i | tx_gang_inval_i;
+      later_valid_q <= {fill_wr_gnt, dr_write_valid_i};
+      later_set_q <= {fill_tag_wr_set_i, dr_write_set_i};
+      later_way_q <= {fill_tag_wr_way_i, dr_write_way_i};
+    end
+  end
+
+  always_comb begin
+    touch_keep = '0;
+    for (int i = 0; i < 3; i++) begin
+      if (later_valid_q[i] && later_set_q[i] == ld_touch_set_i) begin
+        touch_keep = touch_keep | lru_path(later_way_q[i]);
+      end
+    end
+  end
+
+  assign touch_r = ld_touch_tx_i & ~gang_q;
+
   always_comb begin
     /*verilator unroll_disable*/
     for (int set = 0; set < NumSets; set++) begin
       /*verilator unroll_disable*/
       for (int way = 0; way < NumWays; way++) begin
-        logic touch;
+        r_cur[set][way] = r_q[set][way] | (touch_sets[set] & touch_ways[way] & touch_r);
+      end
+      if (touch_sets[set]) begin
+        lru_cur[set] = (lru_touch(lru_q[set], ld_touch_way_i) & ~touch_keep) |
+                       (lru_q[set] & touch_keep);
+      end else begin
+        lru_cur[set] = lru_q[set];
+      end
+    end
+  end
+
+  // Each field takes the first writer in the order gang invalidate, gang clear, snoop, victim,
+  // fill, clean ack, drain. The snoop is a ceiling over the writers below it, so a victim
+  // invalidate of the same cycle still wins. A fill writes R from its request alone, and a
+  // touch of the S copy of an upgrade in the write cycle sets R after it through r_cur. A
+  // transactional drain write in the abort cycle counts as a W line, because its data must not
+  // survive the abort.
+  always_comb begin
+    /*verilator unroll_disable*/
+    for (int set = 0; set < NumSets; set++) begin
+      /*verilator unroll_disable*/
+      for (int way = 0; way < NumWays; way++) begin
         logic drain;
         logic drain_tx;
         logic snoop;
         logic victim;
         logic fill;
         logic clean;
-        touch  = touch_sets[set] & touch_ways[way];
         drain  = (drain_sets[0][set] & drain_ways[0][way]) |
                  (drain_sets[1][set] & drain_ways[1][way]);
         drain_tx = (drain_sets[0][set] & drain_ways[0][way] & dr_write_tx_i[0]) |
@@ -309,10 +379,10 @@ module adl_tag
           r_d[set][way] = 1'b0;
           w_d[set][way] = 1'b0;
         end else if (fill) begin
-          r_d[set][way] = fill_tag_wr_r_i | (touch & ld_touch_tx_i);
+          r_d[set][way] = fill_tag_wr_r_i;
           w_d[set][way] = 1'b0;
         end else begin
-          r_d[set][way] = r_q[set][way] | (touch & ld_touch_tx_i);
+          r_d[set][way] = r_cur[set][way];
           w_d[set][way] = w_q[set][way] | drain_tx;
         end
       end
@@ -323,10 +393,7 @@ module adl_tag
   always_comb begin
     /*verilator unroll_disable*/
     for (int set = 0; set < NumSets; set++) begin
-      lru_d[set] = lru_q[set];
-      if (touch_sets[set]) begin
-        lru_d[set] = lru_touch(lru_d[set], ld_touch_way_i);
-      end
+      lru_d[set] = lru_cur[set];
       if (drain_sets[0][set]) begin
         lru_d[set] = lru_touch(lru_d[set], dr_write_way_i[0]);
       end
@@ -369,8 +436,9 @@ module adl_tag
     for (int set = 0; set < NumSets; set++) begin
       /*verilator unroll_disable*/
       for (int way = 0; way < NumWays; way++) begin
-        line_state[set][way] = '{mesi: mesi_q[set][way], r: r_q[set][way], w: w_q[set][way]};
-        invalid_with_rw[set][way] = (mesi_q[set][way] == MesiI) && (r_q[set][way] || w_q[set][way]);
+        line_state[set][way] = '{mesi: mesi_q[set][way], r: r_cur[set][way], w: w_q[set][way]};
+        invalid_with_rw[set][way] = (mesi_q[set][way] == MesiI) &&
+                                    (r_cur[set][way] || w_q[set][way]);
         written_not_m[set][way] = w_q[set][way] && (mesi_q[set][way] != MesiM);
       end
     end
@@ -415,7 +483,7 @@ module adl_tag
   always_comb begin
     for (int f = 0; f < FillNum; f++) begin
       fill_state_o[f] = state_read(fill_state_set_i[f], line_state);
-      fill_lru_o[f]   = lru_read(fill_state_set_i[f], lru_q);
+      fill_lru_o[f]   = lru_read(fill_state_set_i[f], lru_cur);
     end
   end
 
@@ -541,9 +609,12 @@ module adl_tag
                    snp_update_state_i == MesiS || snp_update_state_i == MesiI)
   else $error("snoop update to a state other than S or I");
 
+  // the touched line was valid in the read cycle and not invalidated in it,
+  // unless the abort of that cycle removed a W line
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ld_touch_valid_i |-> line_state[ld_touch_set_i][ld_touch_way_i].mesi != MesiI)
-  else $error("load touch of an invalid line");
+                   ld_touch_valid_i && !gang_q |->
+                   line_state[ld_touch_set_i][ld_touch_way_i].mesi != MesiI)
+  else $error("load touch of a line invalid or invalidated in its read cycle");
 
   for (genvar port = 0; port < 2; port++) begin : gen_drain_write_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -576,20 +647,24 @@ module adl_tag
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|written_not_m))
   else $error("line with W set is not M");
 
-  // A transactional touch is in the next read set unless its line is invalidated
-  // or the sets clear in the same cycle. The load pipe turns a hit on a line
-  // invalidated in that cycle into a miss.
-  logic touch_inval;
+  // A transactional touch is in the read set from the cycle after its read
+  // unless the sets cleared in the read cycle, and it stays in the next one
+  // unless its line is invalidated, installed again or the sets clear.
+  logic touch_clear;
 
-  assign touch_inval = (victim_inval_valid_i && victim_inval_set_i == ld_touch_set_i &&
+  assign touch_clear = tx_gang_clear_i || tx_gang_inval_i ||
+                       (victim_inval_valid_i && victim_inval_set_i == ld_touch_set_i &&
                         victim_inval_way_i == ld_touch_way_i) ||
                        (snp_update_valid_i && snp_update_state_i == MesiI &&
-                        snp_update_set_i == ld_touch_set_i && snp_update_way_i == ld_touch_way_i);
+                        snp_update_set_i == ld_touch_set_i &&
+                        snp_update_way_i == ld_touch_way_i) ||
+                       (fill_wr_gnt && fill_tag_wr_set_i == ld_touch_set_i &&
+                        fill_tag_wr_way_i == ld_touch_way_i);
 
   a_touch_r :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ld_touch_valid_i && ld_touch_tx_i && !tx_gang_clear_i && !tx_gang_inval_i &&
-                   !touch_inval |-> r_d[ld_touch_set_i][ld_touch_way_i])
+                   ld_touch_valid_i && ld_touch_tx_i && !gang_q |=>
+                   r_q[$past(ld_touch_set_i)][$past(ld_touch_way_i)] || $past(touch_clear))
   else $error("transactional load touch left out of the read set");
 
   // a W line never has a clean copy in flight, and only a commit lowers it
@@ -623,7 +698,7 @@ module adl_tag
       snp_update_set_i
   )][$past(
       snp_update_way_i
-  )] == MesiI && !r_q[$past(
+  )] == MesiI && !r_cur[$past(
       snp_update_set_i
   )][$past(
       snp_update_way_i
@@ -647,6 +722,11 @@ module adl_tag
   c_tag_touch_r :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     ld_touch_valid_i && ld_touch_tx_i && !r_q[ld_touch_set_i][ld_touch_way_i]);
+
+  // a drain write or fill install of the read cycle took a node of the touch's path
+  c_tag_touch_keep :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ld_touch_valid_i && |(touch_keep & lru_path(ld_touch_way_i)));
 
   c_tag_fill_r :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fill_wr_gnt && fill_tag_wr_r_i);
