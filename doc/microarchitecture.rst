@@ -854,6 +854,11 @@ register are listed below.
      - Issued for every load in C0, so it no longer follows the data grant.
        The line compared in C1 (``ld_tag_line``) is the registered line of
        the last read.
+   * - ``ld_touch_valid``, ``ld_touch_set``, ``ld_touch_way``, ``ld_touch_tx``
+     - Reported from flops of ``adl_pipe_load`` in the cycle after the read.
+       ``adl_tag`` applies the touch as a write of the read cycle (Unit
+       interfaces, section Shared tag state), so the data grant, which
+       follows the drain queue's choice, ends in ``adl_pipe``.
    * - Counted events
      - ``adl_regs`` registers enables, accepted loads and stores and
        ``mshr_busy`` at its input.
@@ -902,8 +907,7 @@ known limits of the present RTL.
    * - Snoop S2 events, victim invalidations and offered fill tag writes
        (``snp_s2_valid``, ``victim_inval_valid``, ``fill_tag_wr_req``)
        through the drain queue's write choice to the drain requests of
-       ``adl_data`` and to the load's grant and pseudo-LRU touch
-       (``ld_touch_valid``) in ``adl_tag``
+       ``adl_data``
      - They come from flops of ``adl_snoop`` and ``adl_miss_fill``, but a
        write on a line that leaves in the same cycle must not be chosen, so
        they enter the choice of the same cycle. This is the worst unit-by-unit
@@ -911,8 +915,6 @@ known limits of the present RTL.
    * - Drain write report to ``adl_tag`` (``dr_write_valid``)
      - The grant follows the load's hit way, and the state write is not
        yet registered.
-   * - Load touch (``ld_touch_valid``) to ``adl_tag``
-     - It follows the data grant of the hit way.
    * - Load and drain misses to ``adl_miss`` (``ld_miss_valid``,
        ``dr_miss_valid``) and their ready signals
      - They follow the tag compare of the same cycle.
