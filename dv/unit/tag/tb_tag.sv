@@ -25,6 +25,10 @@ module tb_tag;
     set_t      dw_set;
     way_t      dw_way;
     bit        dw_tx;
+    bit        dw1;
+    set_t      dw1_set;
+    way_t      dw1_way;
+    bit        dw1_tx;
     bit        snp_req;
     set_t      snp_set;
     line_t     snp_line;
@@ -55,6 +59,7 @@ module tb_tag;
     set_t      rd_snp_set;
     logic [FillNum-1:0][SetWidth-1:0] rd_fill_set;
     bit        rd_ld_other;
+    bit        rd_keep;
   } stim_t;
 
   logic                                        clk;
@@ -231,6 +236,20 @@ module tb_tag;
   bit m_dr_pending;
   bit m_snp_pending;
   set_t m_copy1_set;
+
+  // the touch of the previous cycle, as the load pipe reports it now
+  bit   report_touch;
+  set_t report_set;
+  way_t report_way;
+  bit   report_tx;
+
+  // In the report cycle the flops do not hold the touch yet. These are the R
+  // of the touched line and the lru of its set as written without it.
+  bit       m_flop_touch;
+  set_t     m_flop_set;
+  way_t     m_flop_way;
+  bit       m_flop_r;
+  bit [6:0] m_flop_lru;
   int m_wait_fill_wr;
   int m_wait_fill_rd;
   int m_wait_dr;
@@ -260,13 +279,26 @@ module tb_tag;
       "snoop+fill",
       "clean+touch",
       "victim+fill",
-      "victim+touch",
       "victim+drain",
       "fill+touch",
       "fill+tx_touch",
       "gang_clear+write",
       "gang_inval+tx_drain",
-      "gang_inval+fill"
+      "gang_inval+fill",
+      "tx_touch+gang_clear",
+      "touch+drain_set",
+      "touch+drain1_set",
+      "touch+fill_set",
+      "touch+kept_node",
+      "report+victim",
+      "report+snoop_inval",
+      "report+fill",
+      "report+drain",
+      "report+gang",
+      "report+touch_set",
+      "report+lru_write",
+      "report+read",
+      "report+lru_read"
   };
 
   function automatic void fail(input string message);
@@ -300,17 +332,17 @@ module tb_tag;
     ld_tag_req = s.ld_req;
     ld_tag_set = s.ld_set;
     ld_tag_line = s.ld_line;
-    ld_touch_valid = s.touch;
-    ld_touch_set = s.touch_set;
-    ld_touch_way = s.touch_way;
-    ld_touch_tx = s.touch_tx;
+    ld_touch_valid = report_touch;
+    ld_touch_set = report_set;
+    ld_touch_way = report_way;
+    ld_touch_tx = report_tx;
     dr_tag_req = s.dr_req;
     dr_tag_set = s.dr_set;
     dr_tag_line = s.dr_line;
-    dr_write_valid = {1'b0, s.dw};
-    dr_write_set = {set_t'(0), s.dw_set};
-    dr_write_way = {way_t'(0), s.dw_way};
-    dr_write_tx = {1'b0, s.dw_tx};
+    dr_write_valid = {s.dw1, s.dw};
+    dr_write_set = {s.dw1_set, s.dw_set};
+    dr_write_way = {s.dw1_way, s.dw_way};
+    dr_write_tx = {s.dw1_tx, s.dw_tx};
     snp_tag_req = s.snp_req;
     snp_tag_set = s.snp_set;
     snp_tag_line = s.snp_line;
@@ -359,14 +391,17 @@ module tb_tag;
   endfunction
 
   function automatic void check_state();
+    bit [6:0] lru;
+    bit       r;
     /*verilator unroll_disable*/
     for (int set = 0; set < NumSets; set++) begin
-      if (lru_state[set] !== m_lru[set]) begin
-        fail($sformatf("lru of set %0d is %b, expected %b", set, lru_state[set], m_lru[set]));
+      lru = (m_flop_touch && m_flop_set == set_t'(set)) ? m_flop_lru : m_lru[set];
+      if (lru_state[set] !== lru) begin
+        fail($sformatf("lru of set %0d is %b, expected %b", set, lru_state[set], lru));
       end
       for (int way = 0; way < NumWays; way++) begin
-        if (line_state[set][way].mesi !== m_mesi[set][way] ||
-            line_state[set][way].r !== m_r[set][way] ||
+        r = on_line(m_flop_touch, m_flop_set, m_flop_way, set, way) ? m_flop_r : m_r[set][way];
+        if (line_state[set][way].mesi !== m_mesi[set][way] || line_state[set][way].r !== r ||
             line_state[set][way].w !== m_w[set][way]) begin
           fail($sformatf(
                "line %0d/%0d is %s r%b w%b, expected %s r%b w%b",
@@ -376,7 +411,7 @@ module tb_tag;
                line_state[set][way].r,
                line_state[set][way].w,
                m_mesi[set][way].name(),
-               m_r[set][way],
+               r,
                m_w[set][way]
                ));
         end
@@ -398,10 +433,11 @@ module tb_tag;
   endfunction
 
   function automatic set_t read_set(input stim_t s);
-    set_t written[6];
-    written = '{s.touch_set, s.dw_set, s.su_set, s.vi_set, s.fwr_set, s.ca_set};
+    set_t written[8];
+    written = '{s.touch_set, report_set, s.dw_set, s.dw1_set, s.su_set, s.vi_set, s.fwr_set,
+                s.ca_set};
     if (read_random() % 2 == 0) begin
-      return written[read_random() % 6];
+      return written[read_random() % 8];
     end
     return set_t'(read_random() % NumSets);
   endfunction
@@ -410,6 +446,7 @@ module tb_tag;
   // compare line, and the load port does so unless the stimulus asks for
   // another set, as the load pipe does while c1 holds an older load.
   function automatic stim_t with_read_sets(input stim_t s);
+    if (s.rd_keep) return s;
     s.rd_ld_set  = read_set(s);
     s.rd_d1_set  = read_set(s);
     s.rd_d2_set  = read_set(s);
@@ -435,6 +472,13 @@ module tb_tag;
   endfunction
 
   function automatic void check_reads(input stim_t s);
+    bit lru_report;
+    lru_report = 1'b0;
+    for (int f = 0; f < FillNum; f++) if (s.rd_fill_set[f] == report_set) lru_report = 1'b1;
+    count("report+read", report_touch && (s.rd_ld_set == report_set ||
+                                          s.rd_d1_set == report_set ||
+                                          s.rd_snp_set == report_set));
+    count("report+lru_read", report_touch && lru_report);
     check_read("load", s.rd_ld_set, ld_state);
     check_read("d1", s.rd_d1_set, dr_d1_state);
     check_read("d2", s.rd_d2_set, dr_d2_state);
@@ -478,6 +522,10 @@ module tb_tag;
       drive(step_stim);
       #1ns;
       check_and_apply(step_stim);
+      report_touch = step_stim.touch;
+      report_set = step_stim.touch_set;
+      report_way = step_stim.touch_way;
+      report_tx = step_stim.touch_tx;
       @(posedge clk);
       #1ns;
       step_pending = 1'b0;
@@ -554,104 +602,149 @@ module tb_tag;
   endfunction
 
   function automatic void count_collisions(input stim_t s, input bit touch, input bit drain,
-                                           input bit clean, input bit fill, input bit victim,
-                                           input bit snoop);
+                                           input bit drain_tx, input bit clean, input bit fill,
+                                           input bit victim, input bit snoop, input bit reported);
     count("snoop+victim", snoop && victim);
     count("snoop+touch", snoop && touch && s.touch_tx);
     count("snoop+drain", snoop && drain);
     count("snoop+fill", snoop && fill);
     count("clean+touch", clean && touch && s.touch_tx);
     count("victim+fill", victim && fill);
-    count("victim+touch", victim && touch);
     count("victim+drain", victim && drain);
     count("fill+touch", fill && touch);
     count("fill+tx_touch", fill && touch && s.touch_tx);
     count("gang_clear+write", s.gang_clear && (snoop || victim || fill || drain));
-    count("gang_inval+tx_drain", s.gang_inval && drain && s.dw_tx);
+    count("gang_inval+tx_drain", s.gang_inval && drain && drain_tx);
     count("gang_inval+fill", s.gang_inval && fill);
+    count("report+victim", reported && victim);
+    count("report+snoop_inval", reported && snoop && s.su_state == MesiI);
+    count("report+fill", reported && fill);
+    count("report+drain", reported && drain);
+  endfunction
+
+  // R after the writes of one cycle, from the lowest priority to the highest
+  function automatic bit next_r(input stim_t s, input bit r, input bit touch, input bit fill,
+                                input bit victim, input bit snoop);
+    if (fill) r = s.fwr_r;
+    // A transactional load that read the line joins the read set, even
+    // when a fill writes the line in the same cycle. Only an invalidation
+    // of the line or the end of the transaction takes it out again.
+    if (touch && s.touch_tx) r = 1'b1;
+    if (victim || (snoop && s.su_state == MesiI) || s.gang_clear || s.gang_inval) r = 1'b0;
+    return r;
+  endfunction
+
+  // lru writes of one set other than the touch, in order: drain element 0,
+  // drain element 1, install
+  function automatic bit [6:0] lru_writes(input stim_t s, input bit fill_wr_gnt, input set_t set,
+                                          input bit [6:0] lru);
+    if (s.dw && s.dw_set == set) lru = plru_touch(lru, s.dw_way);
+    if (s.dw1 && s.dw1_set == set) lru = plru_touch(lru, s.dw1_way);
+    if (fill_wr_gnt && s.fwr_set == set) lru = plru_touch(lru, s.fwr_way);
+    return lru;
   endfunction
 
   // The operations are applied from the lowest priority to the highest, each
-  // writing only its own fields.
+  // writing only its own fields. The load touch belongs to this cycle even
+  // though the dut sees it in the next one.
   function automatic void apply(input stim_t s, input bit fill_wr_gnt, input bit fill_rd_gnt,
                                 input bit dr_gnt, input bit ld_gnt);
+    bit [6:0] touched;
+
     /*verilator unroll_disable*/
     for (int set = 0; set < NumSets; set++) begin
       /*verilator unroll_disable*/
       for (int way = 0; way < NumWays; way++) begin
         adl_mesi_e mesi;
-        bit        r;
         bit        w;
         bit        touch;
         bit        drain;
+        bit        drain_tx;
         bit        clean;
         bit        fill;
         bit        victim;
         bit        snoop;
+        bit        reported;
         mesi = m_mesi[set][way];
-        r = m_r[set][way];
         w = m_w[set][way];
         touch = on_line(s.touch, s.touch_set, s.touch_way, set, way);
-        drain = on_line(s.dw, s.dw_set, s.dw_way, set, way);
+        drain = on_line(s.dw, s.dw_set, s.dw_way, set, way) ||
+                on_line(s.dw1, s.dw1_set, s.dw1_way, set, way);
+        drain_tx = on_line(s.dw, s.dw_set, s.dw_way, set, way) ? s.dw_tx : s.dw1_tx;
         clean = on_line(s.ca, s.ca_set, s.ca_way, set, way);
         fill = on_line(fill_wr_gnt, s.fwr_set, s.fwr_way, set, way);
         victim = on_line(s.vi, s.vi_set, s.vi_way, set, way);
         snoop = on_line(s.su, s.su_set, s.su_way, set, way);
+        reported = on_line(report_touch && report_tx, report_set, report_way, set, way);
 
         if (touch || drain || clean || fill || victim || snoop) begin
-          count_collisions(s, touch, drain, clean, fill, victim, snoop);
+          count_collisions(s, touch, drain, drain_tx, clean, fill, victim, snoop, reported);
         end
 
         if (drain) begin
           mesi = MesiM;
-          if (s.dw_tx) w = 1'b1;
+          if (drain_tx) w = 1'b1;
         end
         if (clean && m_mesi[set][way] == MesiM) mesi = MesiE;
         if (fill) begin
           mesi = s.fwr_state;
-          r = s.fwr_r;
           w = 1'b0;
         end
-        // A transactional load that read the line joins the read set, even
-        // when a fill writes the line in the same cycle. Only an invalidation
-        // of the line or the end of the transaction takes it out again.
-        if (touch && s.touch_tx) r = 1'b1;
         if (victim) begin
           mesi = MesiI;
-          r = 1'b0;
           w = 1'b0;
         end
         if (snoop) begin
           if (s.su_state < mesi) mesi = s.su_state;
-          if (s.su_state == MesiI) begin
-            r = 1'b0;
-            w = 1'b0;
-          end
+          if (s.su_state == MesiI) w = 1'b0;
         end
-        if (s.gang_clear) begin
-          r = 1'b0;
-          w = 1'b0;
-        end
+        if (s.gang_clear) w = 1'b0;
         if (s.gang_inval) begin
-          if (m_w[set][way] || (drain && s.dw_tx)) begin
+          if (m_w[set][way] || (drain && drain_tx)) begin
             mesi = MesiI;
             gang_inval_w_lines++;
           end
-          r = 1'b0;
           w = 1'b0;
         end
 
+        if (touch) begin
+          m_flop_r = m_r[set][way];
+          if (s.gate) m_flop_r = next_r(s, m_r[set][way], 1'b0, fill, victim, snoop);
+        end
         m_mesi[set][way] = mesi;
         if (s.gate) begin
-          m_r[set][way] = r;
+          m_r[set][way] = next_r(s, m_r[set][way], touch, fill, victim, snoop);
           m_w[set][way] = w;
         end
       end
     end
 
-    // lru: load touch, drain write, install
+    // set-wide collisions
+    count("tx_touch+gang_clear", s.touch && s.touch_tx && s.gang_clear);
+    count("touch+drain_set", s.touch && s.dw && s.dw_set == s.touch_set);
+    count("touch+drain1_set", s.touch && s.dw1 && s.dw1_set == s.touch_set);
+    count("touch+fill_set", s.touch && fill_wr_gnt && s.fwr_set == s.touch_set &&
+          s.fwr_way != s.touch_way);
+    count("report+gang", report_touch && report_tx && (s.gang_clear || s.gang_inval));
+    count("report+touch_set", report_touch && s.touch && s.touch_set == report_set);
+    count("report+lru_write", report_touch && ((s.dw && s.dw_set == report_set) ||
+                                               (s.dw1 && s.dw1_set == report_set) ||
+                                               (fill_wr_gnt && s.fwr_set == report_set)));
+
+    // lru: the touch goes first, so the nodes that a drain write or an install
+    // sets keep their values
+    m_flop_touch = s.touch;
+    if (s.touch) begin
+      m_flop_set = s.touch_set;
+      m_flop_way = s.touch_way;
+      m_flop_lru = lru_writes(s, fill_wr_gnt, s.touch_set, m_lru[s.touch_set]);
+      touched = lru_writes(s, fill_wr_gnt, s.touch_set,
+                           plru_touch(m_lru[s.touch_set], s.touch_way));
+      count("touch+kept_node", touched != plru_touch(m_flop_lru, s.touch_way));
+    end
     if (s.touch) m_lru[s.touch_set] = plru_touch(m_lru[s.touch_set], s.touch_way);
     if (s.dw) m_lru[s.dw_set] = plru_touch(m_lru[s.dw_set], s.dw_way);
+    if (s.dw1) m_lru[s.dw1_set] = plru_touch(m_lru[s.dw1_set], s.dw1_way);
     if (fill_wr_gnt) m_lru[s.fwr_set] = plru_touch(m_lru[s.fwr_set], s.fwr_way);
 
     // tag rows: the install writes the held row with one tag replaced
@@ -700,6 +793,8 @@ module tb_tag;
         m_w[set][way] = 1'b0;
       end
     end
+    m_flop_touch = 1'b0;
+    report_touch = 1'b0;
     m_held_valid = 1'b0;
     m_fill_row_live = 1'b0;
     m_ld_pending = 1'b0;
@@ -711,6 +806,8 @@ module tb_tag;
   endfunction
 
   task automatic reset_dut(input int unsigned length);
+    // the load pipe's touch flop resets with the rest
+    report_touch = 1'b0;
     drive(idle_stim(1'b0));
     rst_n = 1'b0;
     repeat (length) @(posedge clk);
@@ -759,6 +856,28 @@ module tb_tag;
            ));
     end
   endfunction
+
+  function automatic void expect_lru(input set_t set, input bit [6:0] lru);
+    if (lru_state[set] !== lru) begin
+      fail($sformatf("directed: lru of set %0d is %b, expected %b", set, lru_state[set], lru));
+    end
+  endfunction
+
+  // every read port on one set
+  function automatic stim_t reading(input stim_t s, input set_t set);
+    s.rd_keep = 1'b1;
+    s.rd_ld_set = set;
+    s.rd_d1_set = set;
+    s.rd_d2_set = set;
+    s.rd_snp_set = set;
+    for (int f = 0; f < FillNum; f++) s.rd_fill_set[f] = set;
+    return s;
+  endfunction
+
+  // the cycle in which the dut sees the touch of the previous one
+  task automatic report(input set_t set);
+    step(reading(idle_stim(1'b1), set));
+  endtask
 
   task automatic directed();
     stim_t s;
@@ -813,6 +932,7 @@ module tb_tag;
     s.touch_way = 3;
     s.touch_tx = 1'b1;
     step(s);
+    report(5);
     expect_line(5, 3, MesiE, 1, 0);
 
     // a clean ack after a snoop downgrade leaves the line shared
@@ -851,6 +971,7 @@ module tb_tag;
     s.touch_way = 3;
     s.touch_tx = 1'b1;
     step(s);
+    report(5);
     expect_line(5, 3, MesiS, 1, 0);
 
     // gang clear beside a snoop invalidate
@@ -903,14 +1024,12 @@ module tb_tag;
     expect_line(9, 4, MesiE, 0, 0);
     expect_line(5, 3, MesiE, 0, 0);
 
-    // the gated clock: a transactional touch with the gate off sets nothing
-    s = idle_stim(1'b0);
-    s.touch = 1'b1;
-    s.touch_set = 5;
-    s.touch_way = 3;
-    s.touch_tx = 1'b1;
-    step(s);
+    // the gated clock: the touch of the last gated cycle still moves the
+    // pseudo-lru in a report cycle with the gate off
+    step(touching(idle_stim(1'b1), 5, 6, 1'b0));
+    step(reading(idle_stim(1'b0), 5));
     expect_line(5, 3, MesiE, 0, 0);
+    expect_lru(5, 7'b1000000);
 
     // starvation: a fill write behind a snoop every cycle
     s = idle_stim(1'b1);
@@ -958,6 +1077,7 @@ module tb_tag;
     s.touch_way = 1;
     s.touch_tx = 1'b1;
     step(s);
+    report(21);
     expect_line(21, 1, MesiE, 1, 0);
     s = idle_stim(1'b1);
     s.touch = 1'b1;
@@ -1099,6 +1219,7 @@ module tb_tag;
       s.touch_way = 2;
       s.touch_tx = round != 1;
       step(s);
+      report(40);
       expect_line(40, 2, MesiE, m_r[40][2], 0);
       if (m_r[40][2] != (round != 1)) fail("directed: model read set after the upgrade");
       s = idle_stim(1'b1);
@@ -1125,11 +1246,13 @@ module tb_tag;
     s.touch_way = 5;
     s.touch_tx = 1'b1;
     step(s);
+    report(41);
     expect_line(41, 5, MesiE, 1, 0);
     expect_line(41, 6, MesiS, 0, 0);
 
     // A hit in a cycle in which a snoop lookup refuses the tag write marks the
-    // S copy at once. The write granted next carries R from the miss unit.
+    // S copy, as the reads of the next cycle show. The write granted then
+    // carries R from the miss unit.
     install(40, 2, 32'h0000_4002, MesiS, 1'b0, 1'b0);
     s = idle_stim(1'b1);
     s.frd = 1'b1;
@@ -1148,11 +1271,12 @@ module tb_tag;
     s.touch_way = 2;
     s.touch_tx = 1'b1;
     step(s);
-    expect_line(40, 2, MesiS, 1, 0);
     s.snp_req = 1'b0;
     s.snp_line = make_line(32'h1, 3);
     s.touch = 1'b0;
     s.fwr_r = 1'b1;
+    s = reading(s, 40);
+    s.rd_snp_set = 3;
     step(s);
     expect_line(40, 2, MesiE, 1, 0);
 
@@ -1162,6 +1286,165 @@ module tb_tag;
     step(s);
     expect_line(40, 2, MesiE, 0, 0);
     expect_line(41, 5, MesiE, 0, 0);
+    step(idle_stim(1'b1));
+  endtask
+
+  function automatic stim_t touching(input stim_t s, input set_t set, input way_t way,
+                                     input bit tx);
+    s.touch = 1'b1;
+    s.touch_set = set;
+    s.touch_way = way;
+    s.touch_tx = tx;
+    return s;
+  endfunction
+
+  function automatic stim_t draining(input stim_t s, input int port, input set_t set,
+                                     input way_t way, input bit tx);
+    if (port == 0) begin
+      s.dw = 1'b1;
+      s.dw_set = set;
+      s.dw_way = way;
+      s.dw_tx = tx;
+    end else begin
+      s.dw1 = 1'b1;
+      s.dw1_set = set;
+      s.dw1_way = way;
+      s.dw1_tx = tx;
+    end
+    return s;
+  endfunction
+
+  function automatic stim_t installing(input stim_t s, input set_t set, input way_t way,
+                                       input tag_t tag, input adl_mesi_e state);
+    s.fwr = 1'b1;
+    s.fwr_set = set;
+    s.fwr_way = way;
+    s.fwr_tag = tag;
+    s.fwr_state = state;
+    return s;
+  endfunction
+
+  task automatic fill_read(input set_t set);
+    stim_t s;
+    s = idle_stim(1'b1);
+    s.frd = 1'b1;
+    s.frd_set = set;
+    step(s);
+  endtask
+
+  // Touches that the dut sees a cycle late, beside the other writes of their
+  // read cycle. Each report cycle reads the touched set on every port.
+  task automatic directed_late_touch();
+    stim_t s;
+
+    // paths that overlap a drain write or an install of the read cycle: the
+    // shared nodes keep the value of the other writer
+    for (int way = 0; way < NumWays; way++) begin
+      install(48, way_t'(way), tag_t'(32'h0000_4800 + way), MesiE, 1'b0, 1'b0);
+    end
+    install(49, 0, 32'h0000_4900, MesiE, 1'b0, 1'b0);
+    step(touching(idle_stim(1'b1), 48, 4, 1'b0));
+    step(touching(idle_stim(1'b1), 48, 6, 1'b0));
+    report(48);
+    expect_lru(48, 7'b1100000);
+
+    step(draining(touching(idle_stim(1'b1), 48, 5, 1'b1), 0, 48, 1, 1'b0));
+    report(48);
+    expect_lru(48, 7'b1000111);
+    expect_line(48, 5, MesiE, 1, 0);
+    expect_line(48, 1, MesiM, 0, 0);
+
+    s = draining(touching(idle_stim(1'b1), 48, 2, 1'b1), 0, 49, 0, 1'b0);
+    step(draining(s, 1, 48, 3, 1'b0));
+    report(48);
+    expect_lru(48, 7'b1000101);
+    expect_line(48, 2, MesiE, 1, 0);
+    expect_line(48, 3, MesiM, 0, 0);
+
+    fill_read(48);
+    step(installing(touching(idle_stim(1'b1), 48, 6, 1'b1), 48, 7, 32'h0000_4807, MesiE));
+    report(48);
+    expect_lru(48, 7'b0000000);
+    expect_line(48, 6, MesiE, 1, 0);
+    expect_line(48, 7, MesiE, 0, 0);
+
+    fill_read(48);
+    s = draining(touching(idle_stim(1'b1), 48, 0, 1'b1), 0, 48, 1, 1'b0);
+    s = draining(s, 1, 48, 2, 1'b0);
+    step(installing(s, 48, 3, 32'h0000_4803, MesiE));
+    report(48);
+    expect_lru(48, 7'b0000001);
+    expect_line(48, 0, MesiE, 1, 0);
+    expect_line(48, 2, MesiM, 1, 0);
+    expect_line(48, 3, MesiE, 0, 0);
+
+    // a drain write of the report cycle goes after the touch
+    step(touching(idle_stim(1'b1), 48, 5, 1'b1));
+    step(reading(draining(idle_stim(1'b1), 0, 48, 4, 1'b0), 48));
+    report(48);
+    expect_lru(48, 7'b0100100);
+
+    // a gang clear or invalidate in the read cycle drops the touch's R, and
+    // the pseudo-lru still takes the touch
+    for (int way = 0; way < 4; way++) begin
+      install(50, way_t'(way), tag_t'(32'h0000_5000 + way), MesiE, 1'b0, 1'b0);
+    end
+    s = touching(idle_stim(1'b1), 50, 1, 1'b1);
+    s.gang_clear = 1'b1;
+    step(s);
+    report(50);
+    expect_line(50, 1, MesiE, 0, 0);
+    expect_lru(50, 7'b0000011);
+    s = touching(idle_stim(1'b1), 50, 2, 1'b1);
+    s.gang_inval = 1'b1;
+    step(s);
+    report(50);
+    expect_line(50, 2, MesiE, 0, 0);
+    expect_lru(50, 7'b0010001);
+    step(draining(idle_stim(1'b1), 0, 50, 3, 1'b1));
+    report(50);
+    expect_line(50, 3, MesiM, 0, 1);
+    s = touching(idle_stim(1'b1), 50, 3, 1'b1);
+    s.gang_inval = 1'b1;
+    step(s);
+    report(50);
+    expect_line(50, 3, MesiI, 0, 0);
+
+    // the S copy of an upgrade, touched in the install cycle and in the cycle
+    // before it
+    install(52, 2, 32'h0000_5202, MesiS, 1'b0, 1'b0);
+    fill_read(52);
+    step(installing(touching(idle_stim(1'b1), 52, 2, 1'b1), 52, 2, 32'h0000_5202, MesiE));
+    report(52);
+    expect_line(52, 2, MesiE, 1, 0);
+    s = idle_stim(1'b1);
+    s.vi = 1'b1;
+    s.vi_set = 52;
+    s.vi_way = 2;
+    step(s);
+    install(52, 2, 32'h0000_5202, MesiS, 1'b0, 1'b0);
+    fill_read(52);
+    step(touching(idle_stim(1'b1), 52, 2, 1'b1));
+    step(reading(installing(idle_stim(1'b1), 52, 2, 32'h0000_5202, MesiE), 52));
+    expect_line(52, 2, MesiE, 0, 0);
+    report(52);
+
+    // back-to-back touches of one set, each read in its report cycle
+    install(54, 6, 32'h0000_5406, MesiE, 1'b0, 1'b0);
+    install(54, 1, 32'h0000_5401, MesiE, 1'b0, 1'b0);
+    install(54, 3, 32'h0000_5403, MesiE, 1'b0, 1'b0);
+    expect_lru(54, 7'b1000001);
+    step(touching(idle_stim(1'b1), 54, 6, 1'b1));
+    step(reading(touching(idle_stim(1'b1), 54, 1, 1'b1), 54));
+    report(54);
+    expect_lru(54, 7'b1000011);
+    expect_line(54, 6, MesiE, 1, 0);
+    expect_line(54, 1, MesiE, 1, 0);
+
+    // end the transaction so no R is left for the random traffic
+    s = idle_stim(1'b1);
+    s.gang_clear = 1'b1;
+    step(s);
     step(idle_stim(1'b1));
   endtask
 
@@ -1229,6 +1512,18 @@ module tb_tag;
     s.touch_tx = rand_tx && ($urandom_range(1) == 1);
     if ($urandom_range(99) < 25) s.dw = pick_line(1'b1, s.dw_set, s.dw_way);
     s.dw_tx = rand_tx && ($urandom_range(1) == 1);
+    // the second write port, on another way and often in the same set
+    if (s.dw && $urandom_range(99) < 40) begin
+      if ($urandom_range(1) == 1) begin
+        s.dw1_set = s.dw_set;
+        s.dw1_way = way_t'($urandom_range(NumWays - 1));
+        s.dw1 = m_mesi[s.dw1_set][s.dw1_way] inside {MesiE, MesiM};
+      end else begin
+        s.dw1 = pick_line(1'b1, s.dw1_set, s.dw1_way);
+      end
+      if (s.dw1_way == s.dw_way) s.dw1 = 1'b0;
+    end
+    s.dw1_tx = rand_tx && ($urandom_range(1) == 1);
     if ($urandom_range(99) < 10) begin
       s.su = 1'b1;
       if (!pick_line(1'b0, s.su_set, s.su_way)) begin
@@ -1238,7 +1533,8 @@ module tb_tag;
       s.su_state = ($urandom_range(1) == 1) ? MesiS : MesiI;
       // the snoop unit answers a W line invalid, and cancels a drain of a line it downgrades
       if (m_w[s.su_set][s.su_way] ||
-          (s.dw && s.dw_tx && s.dw_set == s.su_set && s.dw_way == s.su_way)) begin
+          (s.dw && s.dw_tx && s.dw_set == s.su_set && s.dw_way == s.su_way) ||
+          (s.dw1 && s.dw1_tx && s.dw1_set == s.su_set && s.dw1_way == s.su_way)) begin
         s.su_state = MesiI;
       end
     end
@@ -1251,10 +1547,15 @@ module tb_tag;
         s.ca_way = way_t'($urandom_range(NumWays - 1));
       end
       if (s.dw && s.ca_set == s.dw_set && s.ca_way == s.dw_way) s.ca = 1'b0;
+      if (s.dw1 && s.ca_set == s.dw1_set && s.ca_way == s.dw1_way) s.ca = 1'b0;
       // a W line never has a clean copy in flight
       if (m_w[s.ca_set][s.ca_way]) s.ca = 1'b0;
     end
-    if (rand_tx && $urandom_range(999) < 5) s.gang_inval = 1'b1;
+    // a load in the abort cycle sets no R
+    if (rand_tx && $urandom_range(999) < 5) begin
+      s.gang_inval = 1'b1;
+      s.touch_tx = 1'b0;
+    end
 
     // fill engine: read a set, wait, then install into it
     case (fill_phase)
@@ -1319,6 +1620,14 @@ module tb_tag;
         s.frd = 1'b1;
         s.frd_set = fill_next_set;
       end
+    end
+
+    // The load pipe counts a line that a victim invalidate or a snoop to I
+    // removes in this cycle as a miss.
+    if (on_line(s.vi, s.vi_set, s.vi_way, int'(s.touch_set), int'(s.touch_way)) ||
+        (on_line(s.su, s.su_set, s.su_way, int'(s.touch_set), int'(s.touch_way)) &&
+         s.su_state == MesiI)) begin
+      s.touch = 1'b0;
     end
     return s;
   endfunction
@@ -1409,6 +1718,7 @@ module tb_tag;
     directed();
     directed_sets();
     directed_upgrade();
+    directed_late_touch();
 
     while (cycles < RandomCycles) begin
       rand_dense = ($urandom_range(3) != 0);
