@@ -53,7 +53,10 @@ nodes of its path that a drain write or fill install of the read cycle set
 keep their values. ``adl_tag`` registers the gang signals and the set and
 way of the drain writes and the fill install for this, and the load pipe
 never touches a line that a victim invalidate or a snoop update to I
-removes in the read cycle.
+removes in the read cycle. A transactional touch comes only while the gated
+R and W clock runs, in its read cycle and in its report cycle, which the
+clock gate's enable (ACTIVE, COMMIT, ABORTED and the first IDLE cycle after
+them) gives.
 
 Load pipe and tag copy 0
 ------------------------
