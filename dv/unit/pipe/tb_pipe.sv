@@ -537,12 +537,6 @@ module tb_pipe;
       end
       if (dr_data_rd_req[1] && !dr_data_rd_req[0]) fail("second read port used alone");
       if (dr_data_wr_req[1] && !dr_data_wr_req[0]) fail("second write port used alone");
-      if (ld_touch_valid &&
-          ((snp_s2_inval && snp_s2_set == ld_touch_set && snp_s2_way == ld_touch_way) ||
-           (victim_inval_valid && victim_inval_set == ld_touch_set &&
-            victim_inval_way == ld_touch_way))) begin
-        fail("load hit on a line that is removed in the same cycle");
-      end
     end
   end
 
@@ -762,8 +756,6 @@ module tb_pipe;
       if (ld_touch_valid) begin
         n_touch++;
         if (ld_touch_tx) n_touch_tx++;
-        if (ld_touch_tx && (tx_aborted || tx_abort))
-          fail("load hit sets R in an aborted transaction");
       end
       if (dr_miss_valid && dr_miss_ready) n_dr_miss++;
       if (dr_miss_valid && !dr_miss_ready) n_dr_refused++;
@@ -1433,14 +1425,85 @@ module tb_pipe;
   bit ld_tx_mark[LoadIds];
   bit line_tx[line_t];
 
+  // C1 hit of the previous cycle and the lines removed in that cycle
+  bit read_hit_q;
+  bit read_req_q;
+  bit read_gnt_q;
+  logic [LoadIdWidth-1:0] read_id_q;
+  logic [SetWidth-1:0] read_set_q;
+  logic [WayWidth-1:0] read_way_q;
+  bit read_tx_q;
+  bit read_aborted_q;
+  bit snoop_inval_q;
+  logic [SetWidth-1:0] snoop_set_q;
+  logic [WayWidth-1:0] snoop_way_q;
+  bit victim_inval_q;
+  logic [SetWidth-1:0] victim_set_q;
+  logic [WayWidth-1:0] victim_way_q;
+
+  function automatic bit removed(input logic [SetWidth-1:0] set, input logic [WayWidth-1:0] way);
+    return (snp_s2_inval && snp_s2_set == set && snp_s2_way == way) ||
+        (victim_inval_valid && victim_inval_set == set && victim_inval_way == way);
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      read_hit_q = 1'b0;
+      snoop_inval_q = 1'b0;
+      victim_inval_q = 1'b0;
+    end else begin
+      bit touch_expected;
+
+      // touch of the read in the previous cycle
+      // A hit without a row request reads in the cycle it leaves C1, because its
+      // bytes all come from the store buffer.
+      touch_expected = read_hit_q && (read_req_q ? read_gnt_q :
+          !(dut.u_load.c1_valid_q && dut.u_load.c1_req_q.id == read_id_q));
+      if (ld_touch_valid !== touch_expected) begin
+        fail($sformatf("load touch %0b, the read of the previous cycle gives %0b", ld_touch_valid,
+                       touch_expected));
+      end else if (touch_expected &&
+                   (ld_touch_set !== read_set_q || ld_touch_way !== read_way_q)) begin
+        fail($sformatf("load touch of set %0d way %0d, the hit read set %0d way %0d",
+                       ld_touch_set, ld_touch_way, read_set_q, read_way_q));
+      end
+      if (ld_touch_valid &&
+          ((snoop_inval_q && snoop_set_q == ld_touch_set && snoop_way_q == ld_touch_way) ||
+           (victim_inval_q && victim_set_q == ld_touch_set && victim_way_q == ld_touch_way))) begin
+        fail("load touch of a line that was removed in its read cycle");
+      end
+      if (ld_touch_valid && ld_touch_tx !== read_tx_q) begin
+        fail($sformatf("load hit sets R %0b, its read cycle gives %0b", ld_touch_tx, read_tx_q));
+      end
+      if (ld_touch_valid && ld_touch_tx && read_aborted_q) begin
+        fail("load hit sets R in an aborted transaction");
+      end
+
+      // hit in C1 this cycle
+      read_hit_q = 1'b0;
+      if (dut.u_load.c1_valid_q) begin
+        line_t line;
+        int way;
+        line = dw_line(dut.u_load.c1_req_q.addr);
+        way = find_way(line);
+        read_id_q = dut.u_load.c1_req_q.id;
+        read_set_q = line_set(line);
+        read_way_q = WayWidth'(way);
+        read_hit_q = way >= 0 && !removed(line_set(line), WayWidth'(way));
+        read_req_q = ld_data_req;
+        read_gnt_q = ld_data_gnt;
+        read_tx_q = ld_tx_mark[read_id_q] && !tx_abort && !tx_aborted;
+      end
+      read_aborted_q = tx_aborted || tx_abort;
+      snoop_inval_q = snp_s2_inval;
+      snoop_set_q = snp_s2_set;
+      snoop_way_q = snp_s2_way;
+      victim_inval_q = victim_inval_valid;
+      victim_set_q = victim_inval_set;
+      victim_way_q = victim_inval_way;
+
       if (ld_miss_valid && ld_miss.tx !== (ld_tx_mark[ld_miss.id] && !tx_abort)) begin
         fail($sformatf("load miss id %0d carries tx %0b", ld_miss.id, ld_miss.tx));
-      end
-      if (ld_touch_valid && ld_touch_tx !==
-          (ld_tx_mark[dut.u_load.c1_req_q.id] && !tx_abort && !tx_aborted)) begin
-        fail($sformatf("load hit sets R %0b", ld_touch_tx));
       end
       if (dr_d1_valid && line_tx.exists(dr_d1_line) && dr_d1_tx !== line_tx[dr_d1_line]) begin
         fail("drain in D1 carries the wrong transactional mark");
