@@ -566,7 +566,13 @@ with expected values from a small model of the unit's rules in
      - exists
    * - ``tb_tag``
      - Hit compare, state-write priority, fill install into both copies,
-       copy 1 priority and starvation flag, pseudo-LRU.
+       copy 1 priority and starvation flag, pseudo-LRU. The model writes
+       each load touch in its read cycle, the testbench reports it a cycle
+       later, and every read port is compared with the model in every
+       cycle. Directed cases put a drain write on either port or a fill
+       install in the touched set in the read cycle or the report cycle, a
+       gang clear or invalidate in the read cycle, and an upgrade install
+       beside a touch of the S copy.
      - exists
    * - ``tb_pipe``
      - Merging, forwarding, same-cycle store and load, lazy drain, replay
@@ -577,6 +583,8 @@ with expected values from a small model of the unit's rules in
        and without reset. The load grant and both drain write reports are
        compared every cycle with the testbench's own grant rule, and every
        drain candidate must own its line on a way no reservation holds.
+       Each load touch must come exactly one cycle after its hit's read,
+       with the read cycle's set, way and mark.
      - exists
    * - ``tb_miss``
      - MSHR merging, load-wait pool and overlays, write-back buffer, fills
