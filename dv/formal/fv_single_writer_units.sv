@@ -49,10 +49,10 @@ module fv_single_writer_units
     input logic                     ld_tag_req,
     input logic [     SetWidth-1:0] ld_tag_set,
     input logic [LineAddrWidth-1:0] ld_tag_line,
-    input logic                     ld_touch_valid,
-    input logic [     SetWidth-1:0] ld_touch_set,
-    input logic [     WayWidth-1:0] ld_touch_way,
-    input logic                     ld_touch_tx,
+    input logic                     ld_hit_valid,
+    input logic [     SetWidth-1:0] ld_hit_set,
+    input logic [     WayWidth-1:0] ld_hit_way,
+    input logic                     ld_hit_tx,
     input logic                     ld_miss_valid,
     input adl_load_miss_t           ld_miss,
     input logic                     fill_rsp_ready,
@@ -209,6 +209,10 @@ module fv_single_writer_units
   logic                                       snp_data_req;
   logic            [     WayWidth-1:0]        snp_data_way;
   logic                                       snp_miss_valid;
+  logic                                       ld_touch_valid;
+  logic            [     SetWidth-1:0]        ld_touch_set;
+  logic            [     WayWidth-1:0]        ld_touch_way;
+  logic                                       ld_touch_tx;
 
   adl_tag #(
       .Cfg(Cfg)
@@ -850,7 +854,7 @@ module fv_single_writer_units
   logic [NumWays-1:0] load_kill;
   logic               load_set_x;
 
-  assign ld_state_set = ld_miss_valid ? line_set(ld_miss.line) : ld_touch_set;
+  assign ld_state_set = ld_miss_valid ? line_set(ld_miss.line) : ld_hit_set;
   assign load_set_x   = line_set(ld_miss.line) == line_set_x;
 
   always_comb begin
@@ -863,18 +867,35 @@ module fv_single_writer_units
     end
   end
 
-  fv_assume u_load_one (.cond_i(!(ld_miss_valid && ld_touch_valid)));
+  fv_assume u_load_one (.cond_i(!(ld_miss_valid && ld_hit_valid)));
   fv_assume u_load_room (.cond_i(!ld_miss_valid || (ld_miss_room1 && ld_miss.be != '0)));
   fv_assume u_load_tx (
-      .cond_i(!((ld_miss_valid && ld_miss.tx) || (ld_touch_valid && ld_touch_tx)) || tx_active)
+      .cond_i(!((ld_miss_valid && ld_miss.tx) || (ld_hit_valid && ld_hit_tx)) || tx_active)
   );
   fv_assume u_load_miss (
       .cond_i(!(ld_miss_valid && load_set_x) || (load_held & ~load_kill) == '0)
   );
   fv_assume u_load_touch (
-      .cond_i(!ld_touch_valid ||
-              (ld_state[ld_touch_way].mesi != MesiI && !load_kill[ld_touch_way]))
+      .cond_i(!ld_hit_valid || (ld_state[ld_hit_way].mesi != MesiI && !load_kill[ld_hit_way]))
   );
+
+  // The rules above hold in the cycle of the hit, and the pipe reports the
+  // touch to the tag from these flops in the next cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_touch_valid <= 1'b0;
+      ld_touch_set   <= '0;
+      ld_touch_way   <= '0;
+      ld_touch_tx    <= 1'b0;
+    end else begin
+      ld_touch_valid <= ld_hit_valid;
+      if (ld_hit_valid) begin
+        ld_touch_set <= ld_hit_set;
+        ld_touch_way <= ld_hit_way;
+        ld_touch_tx  <= ld_hit_tx;
+      end
+    end
+  end
 
   // Drain pipe, D1. A drain miss names a line that no valid way holds, or an
   // S way that holds it as an upgrade. A clean copy is asked for by a

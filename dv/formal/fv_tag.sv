@@ -7,18 +7,18 @@ module fv_tag
     input logic                     ld_tag_req_i,
     input logic [     SetWidth-1:0] ld_tag_set_i,
     input logic [LineAddrWidth-1:0] ld_tag_line_i,
-    input logic                     ld_touch_valid_i,
-    input logic [     SetWidth-1:0] ld_touch_set_i,
-    input logic [     WayWidth-1:0] ld_touch_way_i,
-    input logic                     ld_touch_tx_i,
+    input logic                     ld_hit_valid_i,
+    input logic [     SetWidth-1:0] ld_hit_set_i,
+    input logic [     WayWidth-1:0] ld_hit_way_i,
+    input logic                     ld_hit_tx_i,
 
-    input logic                     dr_tag_req_i,
-    input logic [     SetWidth-1:0] dr_tag_set_i,
-    input logic [LineAddrWidth-1:0] dr_tag_line_i,
-    input logic                     dr_write_valid_i,
-    input logic [     SetWidth-1:0] dr_write_set_i,
-    input logic [     WayWidth-1:0] dr_write_way_i,
-    input logic                     dr_write_tx_i,
+    input logic                          dr_tag_req_i,
+    input logic      [     SetWidth-1:0] dr_tag_set_i,
+    input logic      [LineAddrWidth-1:0] dr_tag_line_i,
+    input logic      [              1:0] dr_write_valid_i,
+    input logic [1:0][     SetWidth-1:0] dr_write_set_i,
+    input logic [1:0][     WayWidth-1:0] dr_write_way_i,
+    input logic      [              1:0] dr_write_tx_i,
 
     input logic                          snp_tag_req_i,
     input logic      [     SetWidth-1:0] snp_tag_set_i,
@@ -56,6 +56,30 @@ module fv_tag
   localparam int unsigned FillNum = AdlBaseCfg.FillBufferEntries;
 
   typedef logic [NumWays-1:0][TagWidth-1:0] tag_row_t;
+
+  // The free load inputs are a C1 hit in the cycle that reads its row. The
+  // load pipe reports it to the tag from flops in the next cycle, and these
+  // flops stand for them.
+  logic                touch_valid_q;
+  logic [SetWidth-1:0] touch_set_q;
+  logic [WayWidth-1:0] touch_way_q;
+  logic                touch_tx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_valid_q <= 1'b0;
+      touch_set_q   <= '0;
+      touch_way_q   <= '0;
+      touch_tx_q    <= 1'b0;
+    end else begin
+      touch_valid_q <= ld_hit_valid_i;
+      if (ld_hit_valid_i) begin
+        touch_set_q <= ld_hit_set_i;
+        touch_way_q <= ld_hit_way_i;
+        touch_tx_q  <= ld_hit_tx_i;
+      end
+    end
+  end
 
   // unit under proof, with the read and write set clock never gated
   adl_line_state_t [NumSets-1:0][NumWays-1:0] line_state;
@@ -98,19 +122,19 @@ module fv_tag
       .ld_tag_gnt_o        (ld_tag_gnt),
       .ld_tag_line_i       (ld_tag_line_i),
       .ld_tag_hit_way_o    (ld_tag_hit_way),
-      .ld_touch_valid_i    (ld_touch_valid_i),
-      .ld_touch_set_i      (ld_touch_set_i),
-      .ld_touch_way_i      (ld_touch_way_i),
-      .ld_touch_tx_i       (ld_touch_tx_i),
+      .ld_touch_valid_i    (touch_valid_q),
+      .ld_touch_set_i      (touch_set_q),
+      .ld_touch_way_i      (touch_way_q),
+      .ld_touch_tx_i       (touch_tx_q),
       .dr_tag_req_i        (dr_tag_req_i),
       .dr_tag_set_i        (dr_tag_set_i),
       .dr_tag_gnt_o        (dr_tag_gnt),
       .dr_tag_line_i       (dr_tag_line_i),
       .dr_tag_hit_way_o    (dr_tag_hit_way),
-      .dr_write_valid_i    ({1'b0, dr_write_valid_i}),
-      .dr_write_set_i      ({SetWidth'(0), dr_write_set_i}),
-      .dr_write_way_i      ({WayWidth'(0), dr_write_way_i}),
-      .dr_write_tx_i       ({1'b0, dr_write_tx_i}),
+      .dr_write_valid_i    (dr_write_valid_i),
+      .dr_write_set_i      (dr_write_set_i),
+      .dr_write_way_i      (dr_write_way_i),
+      .dr_write_tx_i       (dr_write_tx_i),
       .snp_tag_req_i       (snp_tag_req_i),
       .snp_tag_set_i       (snp_tag_set_i),
       .snp_tag_line_i      (snp_tag_line_i),
@@ -142,12 +166,13 @@ module fv_tag
       .tag_enables_o       (tag_enables)
   );
 
-  // every line, read from the flops of the unit
+  // Every line as the readers see it. R includes the load touch reported in
+  // this cycle, which the flops only take at the next edge.
   always_comb begin
     for (int set = 0; set < NumSets; set++) begin
       for (int way = 0; way < NumWays; way++) begin
         line_state[set][way] = '{
-            mesi: u_dut.mesi_q[set][way], r: u_dut.r_q[set][way], w: u_dut.w_q[set][way]
+            mesi: u_dut.mesi_q[set][way], r: u_dut.r_cur[set][way], w: u_dut.w_q[set][way]
         };
       end
     end
@@ -206,36 +231,63 @@ module fv_tag
   fv_assume u_fill_new_line (.cond_i(!fill_tag_wr_gnt || install_clash == '0));
   fv_assume u_fill_valid_state (.cond_i(!fill_tag_wr_req_i || fill_tag_wr_state_i != MesiI));
 
-  // drain writes only hit E or M lines, snoops only ask for S or I
-  fv_assume u_drain_owned (
-      .cond_i(!dr_write_valid_i ||
-                                   line_state[dr_write_set_i][dr_write_way_i].mesi == MesiE ||
-                                   line_state[dr_write_set_i][dr_write_way_i].mesi == MesiM)
+  // Drain writes only hit E or M lines, and the two writes of a cycle name
+  // different lines. Snoops only ask for S or I.
+  logic [1:0] drain_owned;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      drain_owned[p] = !dr_write_valid_i[p] ||
+                       line_state[dr_write_set_i[p]][dr_write_way_i[p]].mesi == MesiE ||
+                       line_state[dr_write_set_i[p]][dr_write_way_i[p]].mesi == MesiM;
+    end
+  end
+
+  fv_assume u_drain_owned (.cond_i(&drain_owned));
+  fv_assume u_drain_apart (
+      .cond_i(!(&dr_write_valid_i && dr_write_set_i[0] == dr_write_set_i[1] &&
+                dr_write_way_i[0] == dr_write_way_i[1]))
   );
   fv_assume u_snoop_lowers (
       .cond_i(!snp_update_valid_i || snp_update_state_i == MesiS || snp_update_state_i == MesiI)
   );
 
-  // Transaction contract: a load touches only a valid line, commit and abort
-  // never meet, a W line has no clean copy in flight, a drain write never
-  // meets a clean ack of its line, the pipe cancels a drain write to a line
-  // that the snoop changes, and the snoop unit lowers a W line to S only in
-  // the commit's second cycle.
+  // Transaction contract: a load hits only a valid line that no victim
+  // invalidate or snoop update to I removes in its read cycle, commit and
+  // abort never meet, a W line has no clean copy in flight, a drain write
+  // never meets a clean ack of its line, the pipe cancels a drain write to a
+  // line that the snoop changes, and the snoop unit lowers a W line to S only
+  // in the commit's second cycle.
+  logic       hit_removed;
+  logic [1:0] drain_acked;
+  logic [1:0] drain_snooped;
+
+  assign hit_removed =
+      (victim_inval_valid_i && victim_inval_set_i == ld_hit_set_i &&
+       victim_inval_way_i == ld_hit_way_i) ||
+      (snp_update_valid_i && snp_update_state_i == MesiI && snp_update_set_i == ld_hit_set_i &&
+       snp_update_way_i == ld_hit_way_i);
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      drain_acked[p] = dr_write_valid_i[p] && clean_ack_valid_i &&
+                       dr_write_set_i[p] == clean_ack_set_i && dr_write_way_i[p] == clean_ack_way_i;
+      drain_snooped[p] = dr_write_valid_i[p] && snp_update_valid_i &&
+                         dr_write_set_i[p] == snp_update_set_i &&
+                         dr_write_way_i[p] == snp_update_way_i;
+    end
+  end
+
   fv_assume u_touch_valid (
-      .cond_i(!ld_touch_valid_i || line_state[ld_touch_set_i][ld_touch_way_i].mesi != MesiI)
+      .cond_i(!ld_hit_valid_i ||
+              (line_state[ld_hit_set_i][ld_hit_way_i].mesi != MesiI && !hit_removed))
   );
   fv_assume u_gang_once (.cond_i(!(tx_gang_clear_i && tx_gang_inval_i)));
   fv_assume u_clean_not_written (
       .cond_i(!clean_ack_valid_i || !line_state[clean_ack_set_i][clean_ack_way_i].w)
   );
-  fv_assume u_drain_not_acked (
-      .cond_i(!(dr_write_valid_i && clean_ack_valid_i && dr_write_set_i == clean_ack_set_i &&
-                dr_write_way_i == clean_ack_way_i))
-  );
-  fv_assume u_drain_not_snooped (
-      .cond_i(!(dr_write_valid_i && snp_update_valid_i && dr_write_set_i == snp_update_set_i &&
-                dr_write_way_i == snp_update_way_i))
-  );
+  fv_assume u_drain_not_acked (.cond_i(drain_acked == '0));
+  fv_assume u_drain_not_snooped (.cond_i(drain_snooped == '0));
   fv_assume u_snoop_shared_written (
       .cond_i(!snp_update_valid_i || snp_update_state_i != MesiS ||
               !line_state[snp_update_set_i][snp_update_way_i].w || tx_gang_clear_i)
@@ -510,7 +562,7 @@ module fv_tag
   always_comb begin
     for (int f = 0; f < FillNum; f++) begin
       fill_read_ok[f] = fill_state[f] == line_state[fill_state_set_i[f]] &&
-                        fill_lru[f] == u_dut.lru_q[fill_state_set_i[f]];
+                        fill_lru[f] == u_dut.lru_cur[fill_state_set_i[f]];
     end
   end
 
@@ -519,5 +571,125 @@ module fv_tag
   fv_assert p_read_d2 (.rst_ni(rst_ni), .cond_i(dr_d2_state == line_state[dr_d2_state_set_i]));
   fv_assert p_read_snoop (.rst_ni(rst_ni), .cond_i(snp_state == line_state[snp_state_set_i]));
   fv_assert p_read_fill (.rst_ni(rst_ni), .cond_i(&fill_read_ok));
+
+  // Shadow of R and the pseudo-LRU of the watched set, with each load hit
+  // written at the end of its read cycle. R is cleared first by a gang
+  // invalidate, gang clear, victim invalidate or snoop update to I, a fill
+  // then writes its own R, and a transactional hit sets R last, so a hit on
+  // the S copy of an upgrade whose tag is written in that cycle still joins
+  // the read set. The pseudo-LRU takes the hit, drain 0, drain 1 and the
+  // fill install in that order.
+  function automatic logic [LruBits-1:0] plru_touch(input logic [LruBits-1:0] lru,
+                                                    input logic [WayWidth-1:0] way);
+    logic [LruBits-1:0] next;
+    next = lru;
+    next[0] = !way[2];
+    next[1+way[2]] = !way[1];
+    next[3+{way[2], way[1]}] = !way[0];
+    return next;
+  endfunction
+
+  logic [NumWays-1:0] shadow_r_q;
+  logic [NumWays-1:0] shadow_r_d;
+  logic [LruBits-1:0] shadow_lru_q;
+  logic [LruBits-1:0] shadow_lru_d;
+
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      logic hit_tx;
+      logic removed;
+      logic installed;
+      hit_tx = ld_hit_valid_i && ld_hit_tx_i && ld_hit_set_i == watch_set &&
+               ld_hit_way_i == WayWidth'(w);
+      removed = tx_gang_inval_i || tx_gang_clear_i ||
+                (victim_inval_valid_i && victim_inval_set_i == watch_set &&
+                 victim_inval_way_i == WayWidth'(w)) ||
+                (snp_update_valid_i && snp_update_state_i == MesiI &&
+                 snp_update_set_i == watch_set && snp_update_way_i == WayWidth'(w));
+      installed = fill_tag_wr_gnt && fill_tag_wr_set_i == watch_set &&
+                  fill_tag_wr_way_i == WayWidth'(w);
+      if (removed) begin
+        shadow_r_d[w] = 1'b0;
+      end else if (installed) begin
+        shadow_r_d[w] = fill_tag_wr_r_i || hit_tx;
+      end else begin
+        shadow_r_d[w] = shadow_r_q[w] || hit_tx;
+      end
+    end
+
+    shadow_lru_d = shadow_lru_q;
+    if (ld_hit_valid_i && ld_hit_set_i == watch_set) begin
+      shadow_lru_d = plru_touch(shadow_lru_d, ld_hit_way_i);
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (dr_write_valid_i[p] && dr_write_set_i[p] == watch_set) begin
+        shadow_lru_d = plru_touch(shadow_lru_d, dr_write_way_i[p]);
+      end
+    end
+    if (fill_tag_wr_gnt && fill_tag_wr_set_i == watch_set) begin
+      shadow_lru_d = plru_touch(shadow_lru_d, fill_tag_wr_way_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_r_q   <= '0;
+      shadow_lru_q <= '0;
+    end else begin
+      shadow_r_q   <= shadow_r_d;
+      shadow_lru_q <= shadow_lru_d;
+    end
+  end
+
+  // the state the readers see equals the shadow, and so do the fill ports
+  // when they carry the watched set
+  logic [NumWays-1:0] watch_r;
+  logic [FillNum-1:0] fill_shadow_ok;
+
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      watch_r[w] = line_state[watch_set][w].r;
+    end
+    for (int f = 0; f < FillNum; f++) begin
+      fill_shadow_ok[f] = fill_state_set_i[f] != watch_set || fill_lru[f] == shadow_lru_q;
+      for (int w = 0; w < NumWays; w++) begin
+        fill_shadow_ok[f] &= fill_state_set_i[f] != watch_set ||
+                             fill_state[f][w].r == shadow_r_q[w];
+      end
+    end
+  end
+
+  fv_assert p_touch_r (.rst_ni(rst_ni), .cond_i(watch_r == shadow_r_q));
+  fv_assert p_touch_lru (.rst_ni(rst_ni), .cond_i(u_dut.lru_cur[watch_set] == shadow_lru_q));
+  fv_assert p_touch_fill_port (.rst_ni(rst_ni), .cond_i(&fill_shadow_ok));
+
+  // Hits of the watched set whose read cycle also has a drain write or fill
+  // install of the set, a gang edge, or the install of the hit line itself,
+  // seen in the cycle the tag takes them
+  logic hit_watch_q;
+  logic hit_later_q;
+  logic hit_gang_q;
+  logic hit_installed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_watch_q     <= 1'b0;
+      hit_later_q     <= 1'b0;
+      hit_gang_q      <= 1'b0;
+      hit_installed_q <= 1'b0;
+    end else begin
+      hit_watch_q <= ld_hit_valid_i && ld_hit_set_i == watch_set;
+      hit_later_q <= (dr_write_valid_i[0] && dr_write_set_i[0] == watch_set) &&
+                     (dr_write_valid_i[1] && dr_write_set_i[1] == watch_set) &&
+                     fill_tag_wr_gnt && fill_tag_wr_set_i == watch_set;
+      hit_gang_q <= ld_hit_tx_i && (tx_gang_clear_i || tx_gang_inval_i);
+      hit_installed_q <= ld_hit_tx_i && !fill_tag_wr_r_i && fill_tag_wr_gnt &&
+                         fill_tag_wr_set_i == ld_hit_set_i && fill_tag_wr_way_i == ld_hit_way_i;
+    end
+  end
+
+  fv_cover c_touch_after_writes (.rst_ni(rst_ni), .cond_i(hit_watch_q && hit_later_q));
+  fv_cover c_touch_after_gang (.rst_ni(rst_ni), .cond_i(hit_watch_q && hit_gang_q));
+  fv_cover c_touch_on_install (.rst_ni(rst_ni), .cond_i(hit_watch_q && hit_installed_q));
 
 endmodule
