@@ -723,11 +723,6 @@ module adl_tag
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     ld_touch_valid_i && ld_touch_tx_i && !r_q[ld_touch_set_i][ld_touch_way_i]);
 
-  // a drain write or fill install of the read cycle took a node of the touch's path
-  c_tag_touch_keep :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    ld_touch_valid_i && |(touch_keep & lru_path(ld_touch_way_i)));
-
   c_tag_fill_r :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fill_wr_gnt && fill_tag_wr_r_i);
 

@@ -119,7 +119,7 @@ compiled without optimization and the rest with `-O2`, or `-Os` in the unit
 testbenches. Repeated builds share a ccache cache when ccache is installed,
 and every mutant copy compiles into the cache of the tree.
 
-One `.ci/run` on a clean clone of main with an empty HOME and an empty
+One `.ci/run`, before the load touch was registered, on a clean clone of main with an empty HOME and an empty
 compiler cache, on this 8-core machine with nothing else running, took 31.8
 minutes and 174 CPU minutes (user and system time of every process), against
 the aims of 40 minutes and 160 CPU minutes (see the known issues).
@@ -159,7 +159,7 @@ excluded with their reasons.
 | Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.6% | `make test` |
 | Signature false positives, 1,000 snoops to unread lines after 208 R-line evictions | reported | 1.6% (estimate 1.24%) | `make test` |
 | Lines and branches covered, each build | at least 90% | 98.9% and 99.0% (adl-base), 99.1% and 99.2% (adl-sig) | `make coverage` |
-| Clock, both builds, before placement | 400 MHz | met by the whole design, and unit by unit in adl-base (+156.7 ps) but missed unit by unit in adl-sig (-89.9 ps), with 3 and 5 crossings short of their 300 ps budget, see below | `make synth` |
+| Clock, both builds, before placement | 400 MHz | met by the whole design and unit by unit (+264.7 ps adl-base, +229.1 ps adl-sig), with 3 and 4 crossings short of their 300 ps budget, see below | `make synth` |
 | Clock, both builds, after layout | 400 MHz | not met, no top laid out; four adl-base blocks routed, see the known issues | `make pnr` |
 
 Synthesis (`make synth NUM_CORES=3`, before placement, data pins only, ideal
@@ -169,25 +169,22 @@ found in either build).
 
 | Build | Cells | Flops | Macros | Setup WNS, slow corner | Hold WNS, slow corner | Setup WNS, fast corner | Hold WNS, fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| adl-base | 131,076 | 14,838 | 10 | +363.3 ps | +35.3 ps | +1345.2 ps | +18.5 ps |
-| adl-sig | 143,173 | 16,892 | 10 | +258.8 ps | +35.3 ps | +1369.4 ps | +9.9 ps |
+| adl-base | 132,741 | 14,877 | 10 | +306.7 ps | +35.3 ps | +1307.2 ps | +18.3 ps |
+| adl-sig | 143,277 | 16,931 | 10 | +220.4 ps | +35.3 ps | +1331.7 ps | +19.5 ps |
 
 `make synth` also synthesizes the design unit by unit, prints cells and
 flops per unit, times the units together at the slow corner and prints the
 worst setup and hold path of every crossing between blocks, with the units
 each path runs through. It fails when a crossing keeps less than 300 ps of
 setup slack or any path misses the clock (Microarchitecture, section Port
-budgets). Unit by unit adl-base meets 400 MHz with +156.7 ps and adl-sig
-misses it by 89.9 ps, and 3 of 36 crossings in adl-base and 5 of 40 in
-adl-sig keep less than 300 ps of setup slack, so `make synth` fails. The
-worst paths run from the fill engine's flops or the snoop's S2 way through
-the drain queue's choice to the load's pseudo-LRU touch in `adl_tag`. The
-figures repeat exactly on the same RTL (two runs), but move with logically
-equal RTL: a run whose only difference was the snoop's queue match written
-as one loop (the same logic) gave +136.1 ps and +205.0 ps unit by unit, with
-5 crossings short in each build, on the same paths, which do not pass
-through `adl_snoop`. Hold slack
-is at least +35.3 ps in both builds. `adl_tag` is 39,284 cells in adl-base.
+budgets). Unit by unit adl-base meets 400 MHz with +264.7 ps and adl-sig
+with +229.1 ps, and 3 of the crossings in adl-base and 4 in adl-sig keep
+less than 300 ps of setup slack, so `make synth` fails. These paths run
+from the fill engine's and the snoop's flops through the drain queue's
+choice to the drain reads of `adl_data` and its enable counters in
+`adl_regs`. The load's pseudo-LRU touch leaves `adl_pipe` from flops, so
+the data grant ends in `adl_pipe`. Hold slack is at least +35.3 ps in both
+builds. `adl_tag` is 39,478 cells in adl-base.
 
 Both builds are above the 40,000 cells at which layout runs whole, so `make
 pnr` hardens seven units as blocks (`adl_tag`, `adl_pipe`, `adl_data` and
@@ -214,8 +211,12 @@ downgrade with data at 6, a snoop meeting a WR_BACK and the first snoop data
 beat at 11 and a WR_BACK data beat at 14. A `race` task reaches a write-back
 that leaves after a snoop took its line (see the known issues). The same
 rules run in every top-level test, in a checker bound to `adl_l1`. `make
-mutants` runs 90 deliberate one-line RTL faults: 89 are killed and one
-(m25) is waived as equivalent, with its proof in `make formal`.
+mutants` runs 94 deliberate one-line RTL faults, and m25 is waived as
+equivalent, with its proof in `make formal`. The CI figures above are of
+the table before the load touch was registered (89 killed). The 21 rows of
+`adl_tag` and `adl_pipe_load`, six of them new, were run on the current RTL
+(`dv/mutants/run.sh`) and all are killed. The full table has not been run
+since.
 
 Protocol models (`make model MODEL_THREADS=2`, outside CI; the last row with
 `MODEL_TIMEOUT=3600 MODEL_CONFIGS=tx-full`). What each run checks and leaves
@@ -264,12 +265,9 @@ values.
   data way of a lookup, so a hit that reads its way costs two enables, and
   only the row buffer saves the data enable.
 - `make synth` fails on the crossing budgets: before placement 3 crossings
-  in adl-base and 5 in adl-sig keep less than the 300 ps of setup slack that
-  layout as blocks needs, and unit by unit adl-sig misses 400 MHz by 89.9 ps
-  on the path from the fill engine through the drain queue to the load's
-  pseudo-LRU touch (figures above, which moved by up to 295 ps with a
-  logically equal form of the snoop's queue match),
-  after two attempts at the budgets. The
+  in adl-base and 4 in adl-sig keep less than the 300 ps of setup slack that
+  layout as blocks needs (figures above), after two attempts at the
+  budgets. The
   microarchitecture chapter, section Crossings, lists the paths that still
   cross two unit boundaries in one cycle (the drain write report, the load
   touch, the copy 0 and copy 1 grants after the snoop lookup, the fill tag
@@ -287,7 +285,11 @@ values.
   and met hold. `adl_data` stopped in power-grid insertion (PDN-0179, a channel
   between its eight macros could not be repaired). The first attempt laid
   out `adl_sig` (-168.3 ps at the slow corner, since registered) and took
-  `adl_tag` through global routing. No top was laid out.
+  `adl_tag` through global routing. No top was laid out. On the RTL with
+  the registered load touch, the block step ran again for `adl_pipe`,
+  which routed in 92 minutes with setup violated (worst -528.6 ps in its
+  timing report), and for `adl_tag`, which was stopped in global routing
+  after 6 hours. The other blocks were not laid out again.
 - Neither single-writer proof holds eight steps beyond its deepest cover,
   and neither is unbounded. On the whole block it is bounded to depth 12
   with covers at steps 9 to 18. On `adl_tag`, `adl_miss` and `adl_snoop`
