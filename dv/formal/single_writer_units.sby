@@ -16,9 +16,14 @@ race: depth 11
 vcd_sim on
 
 [engines]
-# Boolector, yices and abc bmc3 were slower from the first steps, and abc pdr
-# proved nothing in 14 minutes, so each task runs bitwuzla alone.
-smtbmc bitwuzla
+# Boolector, yices and abc bmc3 were slower from the first steps of the
+# bounded proofs, and abc pdr proved nothing in 14 minutes, so they run
+# bitwuzla alone. Bitwuzla found no answer at step 10 of the cover task in
+# 15 minutes, where boolector takes seconds.
+base: smtbmc bitwuzla
+sig: smtbmc bitwuzla
+race: smtbmc bitwuzla
+cover: smtbmc boolector
 
 [script]
 # the units that hold and change line state, with the pipes, data array,
