@@ -308,12 +308,14 @@ A code review of the complete block, both builds, found the cases below.
        ways from flops a cycle ahead, the pipe and the data array compute the
        load and drain grants from the same signals, the urgency is a flop,
        and the victim choice, the victim invalidation and the fill tag write
-       leave their units from flops. Unit by unit adl-base meets 2,500 ps
-       with +156.7 ps and adl-sig misses it by 89.9 ps, and 3 and 5
-       crossings keep less than 300 ps, on paths from the fill engine and
-       the snoop's S2 way through the queue's choice to the load's pseudo-LRU
-       touch. ``adl_tag`` is 39,284 cells. The miss is
-       listed as a known issue.
+       leave their units from flops, and so does the load's pseudo-LRU
+       touch, which ``adl_tag`` folds into its state a cycle after the read.
+       Unit by unit adl-base meets 2,500 ps with +264.7 ps and adl-sig with
+       +229.1 ps, and 3 and 4 crossings keep less than 300 ps, on paths from
+       the fill engine and the snoop's flops through the queue's choice to
+       the drain reads of ``adl_data`` and the enable counters of
+       ``adl_regs``. ``adl_tag`` is 39,478 cells in adl-base. The short
+       crossings are listed as a known issue.
      - built, target missed
      - ``make synth`` (crossing table). ``adl_tag`` as a block finished
        global routing with no overflow at 40% utilization, its detailed
