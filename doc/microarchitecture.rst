@@ -390,8 +390,9 @@ rises. ``tag_starved`` holds credits back from the cycle after it rises.
 Conflicts
 ---------
 
-The conflict check is made in S1 on the state flops and on the accesses that
-change them at the end of that cycle. A transactional load of the snooped line
+The conflict check is made in S1 on the line state that the read port gives
+(the flops with the load touch of the previous cycle applied) and on the
+accesses that change it at the end of that cycle. A transactional load of the snooped line
 in C1 or C2 counts as R, also while it replays in C1 and whether it hits or
 misses, and a transactional drain of the line in D1 or in the queue counts as
 W when the
@@ -411,7 +412,7 @@ only copy of its committed data, and the data goes with the I response.
 In both commit cycles S1 sees R, W and the signature as clear
 (``tx_commit`` and ``tx_gang_clear``), so a snoop in those cycles is ordered
 after the commit and gets the plain outcome. ``conflict_pending`` is high
-while S2 holds a conflict, or S1 holds one found on the state flops or the
+while S2 holds a conflict, or S1 holds one found on the line state or the
 signature. It leaves out the commit mask and the matches with loads and
 drains in the pipe, so it depends on no signal of the same cycle that
 ``tx_commit`` drives. A transactional access in a pipe holds the commit back
@@ -858,7 +859,9 @@ register are listed below.
      - Reported from flops of ``adl_pipe_load`` in the cycle after the read.
        ``adl_tag`` applies the touch as a write of the read cycle (Unit
        interfaces, section Shared tag state), so the data grant, which
-       follows the drain queue's choice, ends in ``adl_pipe``.
+       follows the drain queue's choice, ends in ``adl_pipe``. The applied
+       touch still reaches the readers of the tag state in the report cycle
+       (listed below).
    * - Counted events
      - ``adl_regs`` registers enables, accepted loads and stores and
        ``mshr_busy`` at its input.
@@ -912,6 +915,14 @@ known limits of the present RTL.
        write on a line that leaves in the same cycle must not be chosen, so
        they enter the choice of the same cycle. This is the worst unit-by-unit
        path (``make synth``).
+   * - Load touch (``ld_touch_valid``, ``ld_touch_set``, ``ld_touch_way``,
+       ``ld_touch_tx``) through the read ports of ``adl_tag`` to the S1
+       conflict check of ``adl_snoop`` and to the victim choice and the R
+       of the tag write in ``adl_miss_fill``
+     - ``adl_tag`` gives R and the pseudo-LRU bits with the touch of the
+       previous cycle applied, so every reader sees them as of the read
+       cycle. The touch comes from flops and passes a set compare and the
+       way's path bits.
    * - Drain write report to ``adl_tag`` (``dr_write_valid``)
      - The grant follows the load's hit way, and the state write is not
        yet registered.

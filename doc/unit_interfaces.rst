@@ -737,7 +737,7 @@ Transaction control
        from the snoop's ``req_tx``
    * - ``conflict_pending``
      - snoop to txc
-     - S2 holds a conflict, or S1 holds one found on the state flops or the
+     - S2 holds a conflict, or S1 holds one found on the line state or the
        signature. It leaves out the load and drain matches and the commit
        mask, so it does not depend on ``tx_commit``.
    * - ``gate_en``

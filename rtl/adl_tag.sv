@@ -610,9 +610,19 @@ module adl_tag
   else $error("snoop update to a state other than S or I");
 
   // the touched line was valid in the read cycle and not invalidated in it,
-  // unless the abort of that cycle removed a W line
+  // unless the read cycle was an abort, which removes the W lines
+  logic abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= tx_gang_inval_i;
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ld_touch_valid_i && !gang_q |->
+                   ld_touch_valid_i && !abort_q |->
                    line_state[ld_touch_set_i][ld_touch_way_i].mesi != MesiI)
   else $error("load touch of a line invalid or invalidated in its read cycle");
 
