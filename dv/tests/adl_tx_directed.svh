@@ -3002,6 +3002,354 @@ task automatic test_tx_abort_releases_read();
   finish_test();
 endtask
 
+// A transactional load hit of a resident line A against an abort. Sources: 0 SNP_INVAL of the
+// read-set line B, 1 a one-cycle irq_i pulse, 2 CtrlAbort. A negative delay issues the load that
+// many cycles after the source, a positive one before it. Variant bit 0 sends SNP_SHARED to A
+// ahead of the SNP_INVAL in the next transaction. Variant bit 1 holds the abort report, or the
+// next BEGIN after CtrlAbort, for 12 cycles, where otherwise the next BEGIN follows at once. With
+// reread set the next transaction loads A itself, so the SNP_INVAL must abort it.
+typedef enum int {
+  TouchUnseen,
+  TouchEarlier,
+  TouchBefore,
+  TouchAbortCycle,
+  TouchAborted,
+  TouchIdle,
+  TouchDelayed
+} touch_place_e;
+
+task automatic touch_trial(int source, int delay, int variant, bit reread, int unsigned tag, string what,
+                           output touch_place_e place);
+  line_t a;
+  line_t b;
+  line_t c;
+  line_data_t values[$];
+  logic [63:0] a_dw;
+  logic [7:0] code;
+  longint unsigned start;
+  longint unsigned from;
+  longint abort_at;
+  longint read_at;
+  longint taken_at;
+  int control;
+  int next;
+  int reports;
+  int first_load;
+  int load;
+  int snoop;
+  int abort;
+  int load_step;
+  int event_step;
+  int last_step;
+  int waited;
+  bit shared_first;
+  bit at_once;
+  string timing;
+  string report;
+  adl_cause_e cause;
+
+  abort = -1;
+  snoop = -1;
+  a = set_line(5, tag);
+  b = set_line(9, tag);
+  c = set_line(13, tag);
+  make_exclusive('{a, b, c}, values);
+  a_dw = values[0][64*2+:64];
+  shared_first = variant[0];
+  at_once = !variant[1];
+  code = 8'(32'h40 + tag);
+  cause = (source == 0) ? CauseNontxConflict : (source == 1) ? CauseInterrupt : CauseExplicit;
+
+  // B in the read set
+  start = cycle;
+  control = seen_ctrl.size();
+  reports = seen_aborts.size();
+  first_load = u_core.load_log.size();
+  hold_abort_report(!at_once);
+  u_core.control(CtrlBegin);
+  u_core.load(dw_at(b, 1));
+  wait_core_quiet();
+  idle_cycles(16);
+  expect_ctrl(control, CtrlBegin, StatusOk, 1, CauseNone, 8'h00, what);
+  if (source == 0) arm_probe(b, 1'b1, what);
+  next_cycle();
+
+  // load of A against the source
+  load_step = (delay < 0) ? -delay : 0;
+  event_step = (delay < 0) ? 0 : delay;
+  last_step = (load_step > event_step) ? load_step : event_step + 1;
+  /*verilator unroll_disable*/
+  for (int step = 0; step <= last_step; step++) begin
+    if (step == load_step) u_core.load(dw_at(a, 2));
+    if (step == event_step) begin
+      case (source)
+        0: fire_snoops();
+        1: drive_irq(1'b1);
+        default: begin
+          u_core.control(CtrlAbort, code);
+          if (at_once) u_core.control(CtrlBegin);
+        end
+      endcase
+    end
+    if (source == 1 && step == event_step + 1) drive_irq(1'b0);
+    next_cycle();
+  end
+
+  // end of the aborted transaction
+  if (source == 2) begin
+    wait_ctrl_done(control + 2, what);
+    expect_ctrl(control + 1, CtrlAbort, StatusAborted, 0, CauseExplicit, code, what);
+    abort_at = longint'(seen_ctrl[control+1].accepted);
+    taken_at = abort_at;
+    if (!at_once) begin
+      idle_cycles(12);
+      u_core.control(CtrlBegin);
+    end
+    u_core.load(dw_at(c, 4));
+    next = control + 2;
+  end else begin
+    wait_abort_raised(start, 40, what);
+    abort = first_abort_since(start);
+    if (source == 0) begin
+      snoop = snoop_since(b, start);
+      abort_at = longint'(seen_snoops[snoop].at) + 2;
+    end else begin
+      if (seen_irq_rise < start) fail($sformatf("%s: setup: irq_i did not rise", what));
+      abort_at = longint'(seen_irq_rise) + 1;
+    end
+    if (at_once) begin
+      u_core.control(CtrlBegin);
+      u_core.load(dw_at(c, 4));
+    end else begin
+      idle_cycles(12);
+      if (!seen_abort_open) fail($sformatf("%s: the abort report was not held until accepted", what));
+      hold_abort_report(1'b0);
+      settle_all();
+      u_core.control(CtrlBegin);
+      u_core.load(dw_at(c, 4));
+    end
+    next = control + 1;
+  end
+  waited = 0;
+  while (!u_core.all_accepted() || u_core.outstanding_count() != 0) begin
+    next_cycle();
+    if (++waited > 2000) fail($sformatf("%s: the next transaction's BEGIN and load did not complete", what));
+  end
+  hold_abort_report(1'b0);
+  expect_ctrl(next, CtrlBegin, StatusOk, 1, CauseNone, 8'h00, what);
+
+  // the aborted transaction
+  if (source == 2) begin
+    if (seen_aborts.size() != reports) fail($sformatf("%s: an abort report after an explicit abort", what));
+  end else begin
+    if (seen_aborts.size() != reports + 1) fail($sformatf("%s: %0d abort reports, expected one", what, seen_aborts.size() - reports));
+    if (seen_aborts[abort].cause != cause) begin
+      fail($sformatf("%s: abort report with %s, expected %s", what, seen_aborts[abort].cause.name(), cause.name()));
+    end
+    if (!seen_aborts[abort].done) fail($sformatf("%s: the abort report was not accepted", what));
+    taken_at = longint'(seen_aborts[abort].accepted);
+    if (source == 0) begin
+      check_abort_bound(snoop, abort, what);
+      if (!seen_snoops[snoop].answered || seen_snoops[snoop].state != MesiI || seen_snoops[snoop].data) begin
+        fail($sformatf("%s: SNP_INVAL of the E line in the read set answered %s with data %0d, expected I without data",
+                       what, seen_snoops[snoop].state.name(), seen_snoops[snoop].data));
+      end
+    end
+  end
+
+  // where the load of A read its row
+  load = -1;
+  /*verilator unroll_disable*/
+  for (int i = first_load; i < u_core.load_log.size(); i++) if (u_core.load_log[i].dw == dw_at(a, 2)) load = i;
+
+  // A hit that wins its way is answered three cycles after acceptance and reads its row in C1,
+  // the cycle after acceptance. A slower answer leaves the read cycle open, so it is not placed.
+  place = TouchUnseen;
+  timing = "load of A not presented";
+  if (load >= 0) begin
+    if (u_core.load_log[load].error) fail($sformatf("%s: the load of A was answered with error", what));
+    if (u_core.load_log[load].data != a_dw) begin
+      fail($sformatf("%s: the load of A returned %h, expected %h", what, u_core.load_log[load].data, a_dw));
+    end
+    read_at = longint'(u_core.load_log[load].accepted) + 1;
+    if (u_core.load_log[load].answered != u_core.load_log[load].accepted + 3) place = TouchDelayed;
+    else if (read_at < abort_at - 1) place = TouchEarlier;
+    else if (read_at == abort_at - 1) place = TouchBefore;
+    else if (read_at == abort_at) place = TouchAbortCycle;
+    else if (source != 2 && read_at <= taken_at) place = TouchAborted;
+    else place = TouchIdle;
+    timing = $sformatf("load of A accepted at %0d and answered at %0d", longint'(u_core.load_log[load].accepted) - abort_at,
+                       longint'(u_core.load_log[load].answered) - abort_at);
+  end
+  report = "";
+  if (source != 2) begin
+    report = $sformatf(", report raised at %0d and taken at %0d", longint'(seen_aborts[abort].raised) - abort_at,
+                       taken_at - abort_at);
+  end
+  info($sformatf("%s: cycles from the abort cycle%s, %s, next BEGIN accepted at %0d: %s", what, report, timing,
+                 longint'(seen_ctrl[next].accepted) - abort_at, place.name()));
+
+  // the next transaction does not access A unless told to
+  from = cycle;
+  if (reread) begin
+    u_core.load(dw_at(a, 6));
+    while (!u_core.all_accepted() || u_core.outstanding_count() != 0) next_cycle();
+  end
+  if (shared_first) begin
+    u_home.probe(a, 1'b0);
+    wait_snoop_answered(a, from, what);
+    snoop = snoop_since(a, from);
+    if (seen_snoops[snoop].op != SnpShared || seen_snoops[snoop].state != MesiS || seen_snoops[snoop].data) begin
+      fail($sformatf("%s: SNP_SHARED of the E line A answered %s with data %0d, expected S without data", what,
+                     seen_snoops[snoop].state.name(), seen_snoops[snoop].data));
+    end
+    idle_cycles(8);
+    if (seen_aborts.size() != reports + ((source == 2) ? 0 : 1)) begin
+      fail($sformatf("%s: SNP_SHARED of A aborted the next transaction", what));
+    end
+    from = cycle;
+  end
+  u_home.probe(a, 1'b1);
+  wait_snoop_answered(a, from, what);
+  snoop = snoop_since(a, from);
+  if (seen_snoops[snoop].op != SnpInval || seen_snoops[snoop].state != MesiI || seen_snoops[snoop].data) begin
+    fail($sformatf("%s: SNP_INVAL of A answered %s with data %0d, expected I without data", what,
+                   seen_snoops[snoop].state.name(), seen_snoops[snoop].data));
+  end
+  idle_cycles(8);
+  reports = reports + ((source == 2) ? 0 : 1);
+  if (reread) begin
+    if (seen_aborts.size() != reports + 1) begin
+      fail($sformatf("%s: SNP_INVAL of A, read by the next transaction, gave %0d abort reports, expected one", what,
+                     seen_aborts.size() - reports));
+    end
+    if (seen_aborts[reports].cause != CauseNontxConflict) begin
+      fail($sformatf("%s: the next transaction aborted with %s, expected CauseNontxConflict", what,
+                     seen_aborts[reports].cause.name()));
+    end
+    check_abort_bound(snoop, reports, what);
+    settle_all();
+  end else begin
+    if (seen_aborts.size() != reports) begin
+      fail($sformatf("%s: SNP_INVAL of A, last read by the aborted transaction, aborted the next one with %s", what,
+                     seen_aborts[reports].cause.name()));
+    end
+    u_core.control(CtrlCommit);
+    settle_all();
+    expect_ctrl(next + 1, CtrlCommit, StatusOk, 0, CauseNone, 8'h00, what);
+    if (seen_aborts.size() != reports) fail($sformatf("%s: an abort report followed the commit", what));
+  end
+endtask
+
+// control: A read well before the abort, so its snoop must abort the same transaction
+task automatic touch_same_control(int unsigned tag, string what);
+  line_t a;
+  line_t b;
+  line_data_t values[$];
+  longint unsigned start;
+  int control;
+  int load;
+  int snoop;
+  tx_registers_t after;
+  a = set_line(5, tag);
+  b = set_line(9, tag);
+  make_exclusive('{a, b}, values);
+  start = cycle;
+  control = seen_ctrl.size();
+  hold_abort_report(1'b1);
+  u_core.control(CtrlBegin);
+  u_core.load(dw_at(b, 1));
+  u_core.load(dw_at(a, 2));
+  wait_core_quiet();
+  idle_cycles(20);
+  expect_ctrl(control, CtrlBegin, StatusOk, 1, CauseNone, 8'h00, what);
+  load = latest_load(dw_at(a, 2));
+  if (load < 0 || u_core.load_log[load].error || u_core.load_log[load].data != values[0][64*2+:64]) begin
+    fail($sformatf("%s: the load of A was not answered with its value", what));
+  end
+  u_home.probe(a, 1'b1);
+  wait_abort_raised(start, 40, what);
+  wait_snoop_answered(a, start, what);
+  snoop = snoop_since(a, start);
+  expect_one_abort(start, CauseNontxConflict, what);
+  check_abort_bound(snoop, first_abort_since(start), what);
+  if (seen_snoops[snoop].state != MesiI || seen_snoops[snoop].data) begin
+    fail($sformatf("%s: SNP_INVAL of A in the read set answered %s with data %0d, expected I without data", what,
+                   seen_snoops[snoop].state.name(), seen_snoops[snoop].data));
+  end
+  hold_abort_report(1'b0);
+  settle_all();
+  read_tx_registers(after);
+  if (after.last_line != 32'(a) || after.last_line_high[5:0] != 6'(a >> 32)) begin
+    fail($sformatf("%s: LAST_ABORT_LINE reads %08h %08h for line 0x%h", what, after.last_line_high, after.last_line, a));
+  end
+  info($sformatf("%s: aborted %0d cycles after the snoop", what,
+                 seen_aborts[first_abort_since(start)].raised - seen_snoops[snoop].at));
+endtask
+
+// A load touch reported after the gang clear of an abort must leave no R behind. The read of a
+// resident line A is swept from before the abort cycle into ABORTED, then a snoop of A must not
+// abort the next transaction.
+task automatic test_tx_abort_load_touch();
+  touch_place_e place;
+  int counts[3][7];
+  string kind;
+  string held;
+  int unsigned tag;
+  int first_delay;
+  int last_delay;
+  string names[3];
+  string what;
+  names = '{"SNP_INVAL of B", "irq_i", "CtrlAbort"};
+  tx_start();
+  tag = 1;
+  /*verilator unroll_disable*/
+  for (int source = 0; source < 3; source++) begin
+    /*verilator unroll_disable*/
+    for (int p = 0; p < 7; p++) counts[source][p] = 0;
+
+    // controls
+    tag++;
+    touch_same_control(tag, $sformatf("%s sweep, control: A read well before, SNP_INVAL of A", names[source]));
+    tag++;
+    touch_trial(source, 20, 0, 1'b1, tag,
+                $sformatf("%s sweep, control: next transaction reads A, load 20 cycles before the source", names[source]),
+                place);
+
+    // CtrlAbort waits for the load's acceptance, so it cannot precede the load. The core presents
+    // nothing once it has seen the report, so no read falls later than two cycles after the abort.
+    first_delay = (source == 2) ? 0 : (source == 0) ? -3 : -2;
+    last_delay = (source == 0) ? 3 : 4;
+    /*verilator unroll_disable*/
+    for (int delay = first_delay; delay <= last_delay; delay++) begin
+      /*verilator unroll_disable*/
+      for (int variant = 0; variant < 4; variant++) begin
+        tag++;
+        kind = variant[0] ? "SNP_SHARED then SNP_INVAL of A" : "SNP_INVAL of A";
+        held = variant[1] ? "held" : "taken at once";
+        what = $sformatf("%s, delay %0d, %s, report %s", names[source], delay, kind, held);
+        touch_trial(source, delay, variant, 1'b0, tag, what, place);
+        counts[source][int'(place)]++;
+      end
+    end
+    info($sformatf({"%s: load read earlier %0d, in the cycle before the abort %0d, in the abort cycle %0d, in ABORTED %0d,",
+                    " after %0d, not presented %0d, answered late %0d"},
+                   names[source], counts[source][int'(TouchEarlier)], counts[source][int'(TouchBefore)],
+                   counts[source][int'(TouchAbortCycle)], counts[source][int'(TouchAborted)], counts[source][int'(TouchIdle)],
+                   counts[source][int'(TouchUnseen)], counts[source][int'(TouchDelayed)]));
+  end
+  /*verilator unroll_disable*/
+  for (int source = 0; source < 3; source++) begin
+    if (counts[source][int'(TouchBefore)] == 0 || counts[source][int'(TouchAbortCycle)] == 0 ||
+        (source != 2 && counts[source][int'(TouchAborted)] == 0)) begin
+      fail($sformatf("scenario not reached: %s gave %0d reads in the cycle before the abort, %0d in the abort cycle, %0d in ABORTED",
+                     names[source], counts[source][int'(TouchBefore)], counts[source][int'(TouchAbortCycle)],
+                     counts[source][int'(TouchAborted)]));
+    end
+  end
+  finish_test();
+endtask
+
 `ADL_TEST(tx_error_upgrade_r, test_tx_error_upgrade_r())
 `ADL_TEST(tx_abort_releases_read, test_tx_abort_releases_read())
 `ADL_TEST(tx_error_upgrade_reread, test_tx_error_upgrade_reread())
@@ -3029,3 +3377,4 @@ endtask
 `ADL_TEST(tx_sig_conflict, test_tx_sig_conflict())
 `ADL_TEST(tx_sig_false_positive, test_tx_sig_false_positive())
 `ADL_TEST(tx_sig_clear_race, test_tx_sig_clear_race())
+`ADL_TEST(tx_abort_load_touch, test_tx_abort_load_touch())
