@@ -605,7 +605,442 @@ task automatic test_upgrade_fill_snoop();
   finish_test();
 endtask
 
+// victim invalidations in the set under watch and load activity on its first way
+typedef struct {
+  longint unsigned at;
+  int unsigned     way;
+} touch_inval_t;
+
+bit              touch_watch = 1'b0;
+int unsigned     touch_set = 0;
+int unsigned     touch_way = 0;
+touch_inval_t    touch_invals[$];
+longint unsigned touch_reads[$];
+bit              touch_marks[$];
+longint unsigned touch_lookups[$];
+
+always @(posedge clk) begin
+  if (rst_n && touch_watch) begin
+    if (u_dut.victim_inval_valid && 32'(u_dut.victim_inval_set) == touch_set) begin
+      touch_invals.push_back('{at: cycle, way: 32'(u_dut.victim_inval_way)});
+    end
+    if (u_dut.ld_touch_valid && 32'(u_dut.ld_touch_set) == touch_set && 32'(u_dut.ld_touch_way) == touch_way) begin
+      touch_reads.push_back(cycle - 1);
+      touch_marks.push_back(u_dut.ld_touch_tx);
+    end
+    if (u_dut.ld_tag_req && u_dut.ld_tag_gnt && 32'(u_dut.ld_tag_set) == touch_set) touch_lookups.push_back(cycle + 1);
+  end
+end
+
+// where the load's lookup fell against the invalidation of x's way
+typedef enum int {
+  SlotBefore,
+  SlotJudging,
+  SlotIn,
+  SlotAfter
+} touch_slot_e;
+
+typedef struct {
+  int trials;
+  int replays;
+  int hits;
+  int misses;
+  int before_x;
+  int before_other;
+  int judging_x;
+  int judging_other;
+  int in_x;
+  int after_x;
+  int committed;
+  int aborted;
+  int snoop_aborts;
+} touch_tally_t;
+
+// how x is held and how the load finds its bytes without a macro read
+typedef enum int {
+  TouchDirty,
+  TouchClean,
+  TouchStored
+} touch_mode_e;
+
+typedef struct {
+  bit          hit;
+  bit          committed;
+  adl_cause_e  cause;
+  touch_slot_e slot;
+  bit          victim_x;
+  line_t       gone;
+  bit          read_set_gone;
+  string       trace;
+} touch_result_t;
+
+function automatic int first_at(longint unsigned cycles[$], longint unsigned from);
+  /*verilator unroll_disable*/
+  foreach (cycles[i]) if (cycles[i] >= from) return i;
+  return -1;
+endfunction
+
+// REQ messages from a cycle on, as offsets from it, so that a run from reset can be compared
+function automatic string req_trace(longint unsigned from, longint unsigned upto);
+  string text;
+  text = "";
+  /*verilator unroll_disable*/
+  foreach (seen_reqs[i]) begin
+    if (seen_reqs[i].at >= from && seen_reqs[i].at <= upto) begin
+      text = {text, $sformatf(" %s 0x%h +%0d", seen_reqs[i].op.name(), seen_reqs[i].line, seen_reqs[i].at - from)};
+    end
+  end
+  return text;
+endfunction
+
+// x (tag 0) is filled first after a reset, so it takes way (set mod 8). It is M in TouchDirty
+// and E otherwise, and a plain load of x leaves its row 2 in the row buffer. A plain load of z
+// (tag 8) misses with its fill held, then a transaction reads the seven other lines of the set,
+// which are filled with R. x is then the only way with R and W clear, and the fill of z must
+// take it. A transactional load of doubleword 5 of x is accepted offset cycles from that fill.
+// In TouchStored a transactional store of the whole doubleword is accepted in the cycle before
+// it, so the load takes its bytes from the store buffer. With snoop_line set, the run repeats
+// one in which a read-set line left, and an SNP_INVAL of that line comes before the commit.
+task automatic touch_trial(int unsigned set, touch_mode_e mode, int offset, line_t snoop_line, string what,
+                           output touch_result_t result);
+  line_t x;
+  line_t z;
+  line_t others[$];
+  line_t order[$];
+  line_t gone[$];
+  line_data_t base_x;
+  logic [ApbDataWidth-1:0] last_line;
+  longint unsigned start;
+  longint unsigned fill_at;
+  longint unsigned race_at;
+  longint unsigned settled;
+  longint unsigned probe_at;
+  longint unsigned read_at;
+  longint unsigned lookup_at;
+  longint unsigned inval_at;
+  int unsigned txn;
+  int control;
+  int commit;
+  int first_load;
+  int load;
+  int fill;
+  int inval;
+  int index;
+  int write_back;
+  int clean_copy;
+  int refetch;
+  int snoop;
+  int waited;
+  bit pending;
+  bit dirty;
+  bit expect_abort;
+  int first_store;
+  line_data_t expected_x;
+  adl_cause_e expected_cause;
+  tx_outcome_e outcome;
+
+  x = set_line(set, 0);
+  z = set_line(set, 8);
+  /*verilator unroll_disable*/
+  for (int tag = 1; tag < 8; tag++) others.push_back(set_line(set, tag));
+  dirty = mode == TouchDirty;
+  result = '{hit: 1'b0, committed: 1'b0, cause: CauseNone, slot: SlotBefore, victim_x: 1'b0, gone: '0,
+             read_set_gone: 1'b0, trace: ""};
+
+  apply_reset(2);
+  wait_block_ready();
+  fixed_fill_latency(20);
+
+  // x first, then its row 2 into the row buffer
+  start = cycle;
+  if (dirty) begin
+    u_core.store(dw_at(x, 1));
+    u_core.store(dw_at(x, 5), 8'hf0);
+    u_core.control(CtrlFence);
+  end else begin
+    u_core.load(dw_at(x, 0));
+  end
+  wait_idle();
+  fill = fill_of(x, start);
+  if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) fail($sformatf("%s: setup: x was not granted E", what));
+  u_core.load(dw_at(x, 5));
+  wait_idle();
+  if (fill_of(x, seen_fills[fill].at + 1) >= 0) fail($sformatf("%s: setup: the load that fills the row buffer missed", what));
+  base_x = golden_line(x);
+
+  // z held, then the seven others read by the transaction
+  start = cycle;
+  hold_reads();
+  u_core.load(dw_at(z, 3));
+  wait_req(z, ReqRdShared, start, what);
+  waited = 0;
+  while (held_read_slot(z) < 0 || u_home.slots[held_read_slot(z)].phase.name() != "PhaseGrant") begin
+    next_cycle();
+    if (++waited > 100) fail($sformatf("%s: setup: the read of z did not reach its grant", what));
+  end
+  fixed_fill_latency(20);
+  control = seen_ctrl.size();
+  u_core.control(CtrlBegin);
+  txn = u_core.program_txn;
+  /*verilator unroll_disable*/
+  foreach (others[i]) u_core.load(dw_at(others[i], 4));
+  waited = 0;
+  do begin
+    next_cycle();
+    pending = u_core.outstanding_count() != 1 || seen_ctrl.size() < control + 1 || !seen_ctrl[control].done;
+    /*verilator unroll_disable*/
+    foreach (others[i]) if (comp_ack_of(others[i], start) < 0) pending = 1'b1;
+    if (++waited > 2000) begin
+      u_home.dump();
+      u_core.dump();
+      fail($sformatf("%s: setup: the seven reads of the transaction did not complete (loads outstanding %0d, BEGIN %s)", what,
+                     u_core.outstanding_count(), either(seen_ctrl.size() > control && seen_ctrl[control].done, "answered", "open")));
+    end
+  end while (pending);
+  expect_ctrl(control, CtrlBegin, StatusOk, 1, CauseNone, 8'h00, what);
+  /*verilator unroll_disable*/
+  foreach (others[i]) begin
+    fill = fill_of(others[i], start);
+    if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) begin
+      fail($sformatf("%s: setup: line 0x%h was not granted E", what, others[i]));
+    end
+  end
+  if (aborts_since(start) != 0) fail($sformatf("%s: the transaction aborted while it read seven lines of an empty set", what));
+  idle_cycles(8);
+
+  // fill of z and the load of x at their cycles
+  touch_set = set;
+  touch_way = set % 8;
+  touch_invals.delete();
+  touch_reads.delete();
+  touch_marks.delete();
+  touch_lookups.delete();
+  touch_watch = 1'b1;
+  first_load = u_core.load_log.size();
+  first_store = u_core.store_log.size();
+  fill_at = cycle + 64'(EvictLead);
+  race_at = fill_at + 64'(longint'(offset));
+  while (cycle < fill_at + 4 || cycle < race_at + 4) begin
+    next_cycle();
+    if (cycle + 2 == fill_at) release_read(z, what);
+    if (mode == TouchStored && cycle + 3 == race_at) u_core.store(dw_at(x, 5));
+    if (cycle + 2 == race_at) u_core.load(dw_at(x, 5));
+  end
+  wait_fabric_quiet(what);
+  settled = cycle;
+  result.trace = req_trace(start, settled);
+
+  // SNP_INVAL of a read-set line that left, ahead of the commit
+  probe_at = cycle;
+  if (snoop_line != '0) begin
+    u_home.probe(snoop_line, 1'b1, 1'b1);
+    wait_snoop_answered(snoop_line, probe_at, what);
+  end
+  commit = seen_ctrl.size();
+  u_core.control(CtrlCommit);
+  settle_all();
+  touch_watch = 1'b0;
+
+  // port events
+  fill = fill_of(z, start);
+  if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) fail($sformatf("%s: setup: z was not granted E", what));
+  if (seen_fills[fill].at != fill_at) fail($sformatf("%s: setup: the fill of z came in cycle %0d, planned for %0d", what, seen_fills[fill].at, fill_at));
+  load = -1;
+  /*verilator unroll_disable*/
+  for (int i = first_load; i < u_core.load_log.size(); i++) if (u_core.load_log[i].dw == dw_at(x, 5)) load = i;
+  if (load < 0) fail($sformatf("%s: the load of x was not answered", what));
+  if (u_core.load_log[load].error) fail($sformatf("%s: the load of x was answered with error", what));
+  expected_x = with_stores(x, base_x, first_store);
+  if (u_core.load_log[load].data != expected_x[64*5+:64]) begin
+    fail($sformatf("%s: the load of x returned %h, expected %h", what, u_core.load_log[load].data, expected_x[64*5+:64]));
+  end
+  if (mode == TouchStored && (u_core.store_log.size() != first_store + 1 || u_core.store_log[first_store].accepted + 1 != u_core.load_log[load].accepted)) begin
+    fail($sformatf("%s: setup: the store of x was not accepted in the cycle before the load", what));
+  end
+  refetch = req_of(x, ReqRdShared, start);
+  write_back = req_of(x, ReqWrBack, start);
+  clean_copy = req_of(x, ReqWrClean, start);
+
+  // a hit is the load's touch of x's way, reported in the cycle after its read
+  index = first_at(touch_reads, u_core.load_log[load].accepted);
+  result.hit = index >= 0;
+  if (mode != TouchStored && result.hit != (refetch < 0)) begin
+    fail($sformatf("%s: the load of x %s a touch of x's way and %s RD_SHARED of x", what, either(result.hit, "made", "made no"),
+                   either(refetch < 0, "no", "a")));
+  end
+  if (!tb_model_pkg::tx_log.exists(txn)) fail($sformatf("%s: transaction %0d not logged", what, txn));
+  outcome = tb_model_pkg::tx_log[txn].outcome;
+  result.cause = tb_model_pkg::tx_log[txn].cause;
+  if (outcome == TxCommitted) result.committed = 1'b1;
+  else if (outcome != TxAborted) fail($sformatf("%s: the transaction did not end (%s)", what, outcome.name()));
+
+  // the load's place against the first invalidation of x's way after the fill
+  inval = -1;
+  /*verilator unroll_disable*/
+  foreach (touch_invals[i]) if (inval < 0 && touch_invals[i].way == touch_way && touch_invals[i].at >= fill_at) inval = i;
+  inval_at = (inval >= 0) ? touch_invals[inval].at : 0;
+  index = -1;
+  /*verilator unroll_disable*/
+  foreach (touch_invals[i]) if (index < 0 && touch_invals[i].at >= fill_at) index = i;
+  result.victim_x = index >= 0 && touch_invals[index].way == touch_way;
+  if (result.hit) begin
+    read_at = u_core.load_log[load].answered - 2;
+    if (touch_reads[index] != read_at || !touch_marks[index]) begin
+      fail($sformatf("%s: the hit of x answered in cycle %0d has no transactional touch for its read in cycle %0d", what,
+                     u_core.load_log[load].answered, read_at));
+    end
+    if (inval >= 0 && read_at >= inval_at) begin
+      fail($sformatf("%s: the load hit x in cycle %0d, when or after its way was invalidated in cycle %0d", what, read_at, inval_at));
+    end
+    result.slot = (inval >= 0 && read_at + 1 == inval_at) ? SlotJudging : SlotBefore;
+    lookup_at = read_at;
+  end else begin
+    index = first_at(touch_lookups, u_core.load_log[load].accepted);
+    if (index < 0) fail($sformatf("%s: no lookup of the load of x was seen", what));
+    lookup_at = touch_lookups[index];
+    if (inval < 0 || u_core.load_log[load].answered <= inval_at) begin
+      fail($sformatf("%s: the load of x, first looked up in cycle %0d, missed though x's way was not invalidated before its answer", what,
+                     lookup_at));
+    end
+
+    // a load that loses its way in the judging cycle looks up again in the invalidation cycle
+    result.slot = (lookup_at <= inval_at) ? SlotIn : SlotAfter;
+  end
+  info($sformatf({"%s: fill of z %0d, load of x accepted %0d, looked up %0d, answered %0d, %s; x invalidated %0d,",
+                  " first victim %s; WR_BACK x %0d, WR_CLEAN x %0d, RD_SHARED x %0d; transaction %s %s"}, what, fill_at,
+                 u_core.load_log[load].accepted, lookup_at, u_core.load_log[load].answered, either(result.hit, "hit", "miss"),
+                 event_at(inval, inval_at), either(result.victim_x, "x", "another line"),
+                 event_at(write_back, (write_back >= 0) ? seen_reqs[write_back].at : 0),
+                 event_at(clean_copy, (clean_copy >= 0) ? seen_reqs[clean_copy].at : 0),
+                 event_at(refetch, (refetch >= 0) ? seen_reqs[refetch].at : 0), outcome.name(), result.cause.name()));
+  if (result.hit && result.slot == SlotJudging) begin
+    $display("%s: R set on x in its judging cycle %0d, x invalidated in cycle %0d", what, read_at, inval_at);
+  end
+
+  // write-back kind of dirty x
+  if (clean_copy >= 0 && (SigBuild == 0 || !dirty || !result.hit)) begin
+    fail($sformatf("%s: WR_CLEAN of x, which is %s", what,
+                   (SigBuild == 0) ? "never sent for a victim in adl-base" : "not in the read set"));
+  end
+  if (dirty && result.victim_x && write_back < 0 && clean_copy < 0) fail($sformatf("%s: dirty x was invalidated without a write-back", what));
+  if (dirty && refetch >= 0 && (ack_of(x, start) < 0 || seen_acks[ack_of(x, start)].at > seen_reqs[refetch].at)) begin
+    fail($sformatf("%s: RD_SHARED of x in cycle %0d ahead of the WB_ACK of its write-back", what, seen_reqs[refetch].at));
+  end
+
+  // the outcome the interface asks for
+  expect_abort = 1'b0;
+  expected_cause = CauseNone;
+  if (snoop_line != '0) begin
+    expect_abort = 1'b1;
+    expected_cause = CauseConflict;
+  end else if (result.hit && (SigBuild == 0 || result.slot == SlotJudging)) begin
+    expect_abort = 1'b1;
+    expected_cause = CauseCapacity;
+  end
+  if (SigBuild != 0 && dirty && result.hit && result.slot == SlotBefore && write_back >= 0) begin
+    fail($sformatf("%s: x left by WR_BACK in cycle %0d after the transaction read it", what, seen_reqs[write_back].at));
+  end
+  if (expect_abort) begin
+    if (result.committed) fail($sformatf("%s: the transaction committed, expected an abort with %s", what, expected_cause.name()));
+    if (result.cause != expected_cause) fail($sformatf("%s: the transaction aborted with %s, expected %s", what, result.cause.name(), expected_cause.name()));
+    expect_one_abort(start, expected_cause, what);
+  end else begin
+    if (!result.committed) fail($sformatf("%s: the transaction aborted with %s, expected a commit", what, result.cause.name()));
+    expect_ctrl(commit, CtrlCommit, StatusOk, 0, CauseNone, 8'h00, what);
+    if (aborts_since(start) != 0) fail($sformatf("%s: an abort report came, expected none", what));
+  end
+
+  // the snooped line answers I without data, and the abort names it
+  if (snoop_line != '0) begin
+    snoop = snoop_since(snoop_line, probe_at);
+    if (seen_snoops[snoop].state != MesiI || seen_snoops[snoop].data) begin
+      fail($sformatf("%s: SNP_INVAL of read-set line 0x%h that left answered %s with data %0d, expected I without data", what,
+                     snoop_line, seen_snoops[snoop].state.name(), seen_snoops[snoop].data));
+    end
+    check_abort_bound(snoop, first_abort_since(probe_at), what);
+    read_register(RegLastAbortLine, last_line);
+    if (last_line != 32'(snoop_line)) fail($sformatf("%s: LAST_ABORT_LINE reads %08h for line 0x%h", what, last_line, snoop_line));
+    return;
+  end
+
+  // after a commit, the line the fill of z or the refetch of x pushed out
+  if (result.committed) begin
+    order = '{x};
+    /*verilator unroll_disable*/
+    foreach (others[i]) order.push_back(others[i]);
+    order.push_back(z);
+    evicted_after(order, gone);
+    if (gone.size() == 0) fail($sformatf("%s: nine lines of one set all hit after the commit", what));
+    result.gone = gone[0];
+    result.read_set_gone = gone[0] != z;
+    if (SigBuild == 0 && result.read_set_gone) fail($sformatf("%s: read-set line 0x%h left the cache and the transaction committed", what, gone[0]));
+    info($sformatf("%s: line 0x%h left the set", what, gone[0]));
+  end
+endtask
+
+// Load acceptance from the fill of z. x is invalidated four cycles after the fill, so the range
+// puts the load's lookup from well before its judging cycle to two cycles after its invalidation.
+localparam int TouchFirstOffset = -3;
+localparam int TouchLastOffset = 6;
+
+task automatic test_victim_load_touch();
+  touch_tally_t tally;
+  touch_result_t result;
+  touch_result_t replay;
+  string what;
+  int trial;
+  evict_quiet_models();
+  tally = '{default: 0};
+  trial = 0;
+  /*verilator unroll_disable*/
+  for (int mode = TouchDirty; mode <= TouchStored; mode++) begin
+    /*verilator unroll_disable*/
+    for (int offset = TouchFirstOffset; offset <= TouchLastOffset; offset++) begin
+      what = $sformatf("%s, load %0d cycles from the fill", (mode == TouchDirty) ? "dirty x" : (mode == TouchClean) ? "clean x" :
+                       "clean x with a store ahead of the load", offset);
+      touch_trial(32'(trial % 48), touch_mode_e'(mode), offset, '0, what, result);
+      tally.trials++;
+      if (result.hit) tally.hits++;
+      else tally.misses++;
+      if (result.committed) tally.committed++;
+      else tally.aborted++;
+      case (result.slot)
+        SlotBefore: if (result.victim_x) tally.before_x++; else tally.before_other++;
+        SlotJudging: begin
+          if (result.victim_x) tally.judging_x++;
+          else tally.judging_other++;
+        end
+        SlotIn: tally.in_x++;
+        default: tally.after_x++;
+      endcase
+
+      // adl-sig: the same run again with an SNP_INVAL of the read-set line that left
+      if (result.committed && result.read_set_gone) begin
+        touch_trial(32'(trial % 48), touch_mode_e'(mode), offset, result.gone, {what, ", SNP_INVAL of the line that left"}, replay);
+        if (replay.trace != result.trace) begin
+          fail($sformatf("%s: setup: the repeated run differs before the snoop:%s against%s", what, replay.trace, result.trace));
+        end
+        tally.replays++;
+        tally.snoop_aborts++;
+      end
+      trial++;
+    end
+  end
+  info($sformatf({"load touch against the victim: %0d trials, %0d hits, %0d misses; read before the judging cycle with x",
+                  " the victim %0d, with another line %0d; read in the judging cycle of x %0d, of another line %0d;",
+                  " looked up in the invalidation of x %0d, after it %0d; committed %0d, aborted %0d; SNP_INVAL of a",
+                  " read-set line that left %0d, all aborted"}, tally.trials, tally.hits, tally.misses, tally.before_x,
+                 tally.before_other, tally.judging_x, tally.judging_other, tally.in_x, tally.after_x, tally.committed,
+                 tally.aborted, tally.replays));
+  if (tally.judging_x == 0) fail("setup: no load of x read in the cycle before x was invalidated");
+  if (tally.before_x + tally.before_other == 0 || tally.in_x + tally.after_x == 0) begin
+    fail("setup: the sweep did not reach loads both before and after the eviction");
+  end
+  finish_test();
+endtask
+
 `ADL_TEST(victim_dirty_store_snoop, test_victim_dirty_store_snoop())
 `ADL_TEST(victim_tx_store_snoop, test_victim_tx_store_snoop())
 `ADL_TEST(upgrade_fill_snoop, test_upgrade_fill_snoop())
 `ADL_TEST(sig_victim_store_snoop, test_sig_victim_store_snoop())
+`ADL_TEST(victim_load_touch, test_victim_load_touch())
