@@ -519,8 +519,10 @@ the decision. An S victim with R is decided only in a cycle after the read of
 its set's tags, because the tag read port shows a read's tags from the cycle
 after its grant and the victim's line address goes into the signature.
 
-A load served from the row buffer does not need the macro, so a
-transactional load can still set R on the victim in the judging cycle. If
+A load that takes every byte from the store buffer does not need the way,
+so a transactional load can still set R on the victim in the judging cycle.
+A load served from the row buffer holds the way in the grant rule and misses
+in the invalidation cycle instead. If
 the invalidated line has R that the judgement did not see, the transaction
 aborts with ``CauseCapacity`` one cycle after the invalidation, unless the
 commit or an abort takes that cycle. In adl-sig such a line is not inserted

@@ -542,6 +542,21 @@ at most five cycles after the cycle in which it entered C1.
        ``victim_tx_store_snoop`` follow. SNP_INVAL always aborts.
      -
      - exists
+   * - ``victim_load_touch``
+     - A plain miss of a ninth line waits at the home node while a
+       transaction reads seven lines of the set, so the fill must evict the
+       eighth line x, held M, E, or E with a transactional store to the
+       loaded doubleword in the cycle before the load. A transactional load
+       of x is accepted from 3 cycles before to 6 cycles after the fill. A
+       load that read x ends in a capacity abort in adl-base, and in adl-sig
+       when it read x in the judging cycle. Otherwise the transaction
+       commits, and a dirty read-set victim of adl-sig leaves by WR_CLEAN.
+       In adl-sig each run in which a read-set line left is repeated from
+       reset with an SNP_INVAL of that line, which must abort with the
+       conflict cause and name the line in ``LAST_ABORT_LINE``. The sweep
+       must reach a read of x in its judging cycle in each build.
+     -
+     - exists
 
 Unit testbenches
 ----------------
@@ -753,6 +768,22 @@ Transactions
        credits, a snoop takes the line, and a transactional load or the
        store's own upgrade is held behind the clean copy. An explicit abort
        drops it, and every held request completes without a WR_CLEAN.
+     -
+     - exists
+   * - ``tx_abort_load_touch``
+     - A transactional load hit of a resident line outside the rest of the
+       read set reads from four cycles before the abort cycle to two cycles
+       after it. The abort comes from a conflicting SNP_INVAL of another
+       read-set line, an ``irq_i`` pulse or ``CtrlAbort``, and the abort
+       report is taken at once or held. The load returns the line's value,
+       also when answered in ABORTED. The next transaction does not access
+       the line and receives SNP_INVAL, or SNP_SHARED and then SNP_INVAL, of
+       it, answered I and S without data, with no abort and a commit. In two
+       control cases per source the transaction aborts: the line is read
+       well before the abort and snooped in the same transaction, or the
+       next transaction reads it. Reads in the cycle before the abort and
+       in the abort cycle must occur for each source, and reads in ABORTED
+       for the snoop and ``irq_i``.
      -
      - exists
    * - ``tx_error_commit_hold``

@@ -109,9 +109,9 @@ binaries built for coverage, and `make coverage COVERAGE_RUN=0` measures the dat
 On its own, `make coverage` runs `make test COVERAGE=1` first. It needs 90%
 of the RTL lines and branches in each build, every cover point hit in at
 least one build and data from every run. `dv/tb/coverage_exclusions.txt`
-lists excluded lines and cover points with their reasons. It holds six cover
-points of the drain queue, the drain, the snoop match of D1 and the victim's
-judging cycle that no top-level test reaches (see the known issues).
+lists excluded lines and cover points with their reasons. It holds five cover
+points of the drain queue, the drain and the snoop match of D1 that no
+top-level test reaches (see the known issues).
 
 The top-level testbench is one binary per build, with every test in a
 process of its own. Generated files that hold mostly test processes are
@@ -303,16 +303,18 @@ values.
   single-writer rule as written forbids the message, and the unit-level
   proof assumes the clean-copy case away.
 - The miss unit's progress proof is bounded (depth 32), not unbounded.
-- Six cover points are not reached by any top-level test and are excluded
-  from `make coverage` with their reasons: `c_r_lost` (a load sets R on a
-  victim in its judging cycle), `c_row_order_wait` (two entries of one row
-  in the queue, which the store buffer's order prevents in the whole block),
-  `c_abort_full` (an abort with four queued entries), `c_drain_clean_wait`
-  (a clean copy waiting for a queued plain write of its line), and
-  `c_snoop_s1_drain_d1` and `c_snoop_drain_d1_tx` (a snoop in S1 meeting a
-  drain in D1, which now lasts one cycle). `tb_miss` reaches the first
-  with a directed case, `tb_dqueue` drives the second, and `tb_snoop` drives
-  the D1 match inputs of the last two.
+- Five cover points are not reached by any top-level test and are excluded
+  from `make coverage` with their reasons: `c_row_order_wait` (two entries
+  of one row in the queue, which the store buffer's order prevents in the
+  whole block), `c_abort_full` (an abort with four queued entries),
+  `c_drain_clean_wait` (a clean copy waiting for a queued plain write of its
+  line), and `c_snoop_s1_drain_d1` and `c_snoop_drain_d1_tx` (a snoop in S1
+  meeting a drain in D1, which now lasts one cycle). `tb_dqueue` drives the
+  first, and `tb_snoop` drives the D1 match inputs of the last two.
+- A transactional load reaches a victim in its judging cycle at the top
+  level only when it takes every byte from the store buffer
+  (`victim_load_touch`, one offset in each build). The test fails if its
+  sweep no longer reaches that cycle.
 - The testbench's reference model watches a line of the write set for
   conflicting snoops only after a `CtrlFence` answered in the transaction,
   so write-set conflicts without a fence are checked by their directed tests
