@@ -1425,14 +1425,34 @@ module tb_pipe;
   bit ld_tx_mark[LoadIds];
   bit line_tx[line_t];
 
-  // C1 hit of the previous cycle and the lines removed in that cycle
-  bit read_hit_q;
-  bit read_req_q;
-  bit read_gnt_q;
-  logic [LoadIdWidth-1:0] read_id_q;
-  logic [SetWidth-1:0] read_set_q;
-  logic [WayWidth-1:0] read_way_q;
-  bit read_tx_q;
+  // A load leaves C1 in the cycle in which it reads its row or takes every byte from
+  // the store buffer, and is answered two cycles later from C3. Each cycle keeps the
+  // touch that every load in flight would make if it left C1 then, and the response
+  // two cycles on picks the load whose read took place.
+  typedef struct {
+    bit hit;
+    logic [SetWidth-1:0] set;
+    logic [WayWidth-1:0] way;
+    bit tx;
+  } read_t;
+
+  line_t load_line[LoadIds];
+  bit load_live[LoadIds];
+  bit load_missed[LoadIds];
+  read_t read_q[LoadIds];
+  read_t read_qq[LoadIds];
+  bit row_read_q;
+  bit row_read_qq;
+
+  // touch of the previous cycle, checked once the response shows its read
+  bit touch_q;
+  logic [SetWidth-1:0] touch_set_q;
+  logic [WayWidth-1:0] touch_way_q;
+  bit touch_tx_q;
+  int n_touch_row;
+  int n_touch_forwarded;
+
+  // lines removed in the previous cycle
   bit read_aborted_q;
   bit snoop_inval_q;
   logic [SetWidth-1:0] snoop_set_q;
@@ -1448,51 +1468,73 @@ module tb_pipe;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_hit_q = 1'b0;
+      touch_q = 1'b0;
+      row_read_q = 1'b0;
+      row_read_qq = 1'b0;
       snoop_inval_q = 1'b0;
       victim_inval_q = 1'b0;
+      for (int i = 0; i < LoadIds; i++) load_live[i] = 1'b0;
     end else begin
+      bit left_c1;
       bit touch_expected;
+      read_t read;
 
-      // touch of the read in the previous cycle
-      // A hit without a row request reads in the cycle it leaves C1, because its
-      // bytes all come from the store buffer.
-      touch_expected = read_hit_q && (read_req_q ? read_gnt_q :
-          !(dut.u_load.c1_valid_q && dut.u_load.c1_req_q.id == read_id_q));
-      if (ld_touch_valid !== touch_expected) begin
-        fail($sformatf("load touch %0b, the read of the previous cycle gives %0b", ld_touch_valid,
-                       touch_expected));
-      end else if (touch_expected &&
-                   (ld_touch_set !== read_set_q || ld_touch_way !== read_way_q)) begin
-        fail($sformatf("load touch of set %0d way %0d, the hit read set %0d way %0d",
-                       ld_touch_set, ld_touch_way, read_set_q, read_way_q));
+      // the load answered now from the pipe left C1 two cycles ago
+      left_c1 = ld_rsp_valid && load_live[ld_rsp.id] && !load_missed[ld_rsp.id];
+      read = read_qq[ld_rsp.id];
+      if (row_read_qq && !left_c1) begin
+        fail("load row read two cycles ago without a response from the pipe now");
       end
+      touch_expected = left_c1 && read.hit;
+      if (touch_q !== touch_expected) begin
+        fail($sformatf("load touch %0b, the load that left C1 in its read cycle gives %0b", touch_q,
+                       touch_expected));
+      end else if (touch_expected && (touch_set_q !== read.set || touch_way_q !== read.way)) begin
+        fail($sformatf("load touch of set %0d way %0d, the hit read set %0d way %0d",
+                       touch_set_q, touch_way_q, read.set, read.way));
+      end else if (touch_expected && touch_tx_q !== read.tx) begin
+        fail($sformatf("load hit sets R %0b, its read cycle gives %0b", touch_tx_q, read.tx));
+      end
+      if (touch_expected) begin
+        if (row_read_qq) n_touch_row++;
+        else n_touch_forwarded++;
+      end
+      if (ld_rsp_valid) load_live[ld_rsp.id] = 1'b0;
+
+      // touch of the previous cycle against the lines removed and the abort in it
       if (ld_touch_valid &&
           ((snoop_inval_q && snoop_set_q == ld_touch_set && snoop_way_q == ld_touch_way) ||
            (victim_inval_q && victim_set_q == ld_touch_set && victim_way_q == ld_touch_way))) begin
         fail("load touch of a line that was removed in its read cycle");
       end
-      if (ld_touch_valid && ld_touch_tx !== read_tx_q) begin
-        fail($sformatf("load hit sets R %0b, its read cycle gives %0b", ld_touch_tx, read_tx_q));
-      end
       if (ld_touch_valid && ld_touch_tx && read_aborted_q) begin
         fail("load hit sets R in an aborted transaction");
       end
+      touch_q = ld_touch_valid;
+      touch_set_q = ld_touch_set;
+      touch_way_q = ld_touch_way;
+      touch_tx_q = ld_touch_tx;
 
-      // hit in C1 this cycle
-      read_hit_q = 1'b0;
-      if (dut.u_load.c1_valid_q) begin
-        line_t line;
+      // what each load in flight would touch if it left C1 now
+      read_qq = read_q;
+      row_read_qq = row_read_q;
+      row_read_q = ld_data_req && ld_data_gnt;
+      for (int i = 0; i < LoadIds; i++) begin
         int way;
-        line = dw_line(dut.u_load.c1_req_q.addr);
-        way = find_way(line);
-        read_id_q = dut.u_load.c1_req_q.id;
-        read_set_q = line_set(line);
-        read_way_q = WayWidth'(way);
-        read_hit_q = way >= 0 && !removed(line_set(line), WayWidth'(way));
-        read_req_q = ld_data_req;
-        read_gnt_q = ld_data_gnt;
-        read_tx_q = ld_tx_mark[read_id_q] && !tx_abort && !tx_aborted;
+        read_q[i].hit = 1'b0;
+        if (load_live[i] && !load_missed[i]) begin
+          way = find_way(load_line[i]);
+          read_q[i].set = line_set(load_line[i]);
+          read_q[i].way = WayWidth'(way);
+          read_q[i].hit = way >= 0 && !removed(line_set(load_line[i]), WayWidth'(way));
+          read_q[i].tx = ld_tx_mark[i] && !tx_abort && !tx_aborted;
+        end
+      end
+      if (ld_miss_valid) load_missed[ld_miss.id] = 1'b1;
+      if (ld_req_valid && ld_req_ready) begin
+        load_line[ld_req.id] = dw_line(ld_req.addr);
+        load_live[ld_req.id] = 1'b1;
+        load_missed[ld_req.id] = 1'b0;
       end
       read_aborted_q = tx_aborted || tx_abort;
       snoop_inval_q = snp_s2_inval;
@@ -3160,6 +3202,9 @@ module tb_pipe;
     test_random(random_cycles, 1'b1);
     test_random_tx(random_cycles);
     test_fill_error_entries();
+    $display("tb_pipe: %0d load touches after a row read, %0d after a forwarded hit", n_touch_row,
+             n_touch_forwarded);
+    if (n_touch_row == 0 || n_touch_forwarded == 0) fail("a kind of load touch was never checked");
     if (errors != 0) $fatal(1, "tb_pipe failed with %0d errors", errors);
     $display("TEST PASSED: tb_pipe");
     $finish;

@@ -271,6 +271,9 @@ module tb_tag;
   int unsigned installs_live;
   int unsigned starved_cycles;
   int unsigned gang_inval_w_lines;
+  int unsigned tx_touch_reads;
+  int unsigned tx_touch_reports;
+  int unsigned plain_touches_gated;
   int unsigned collisions[string];
   string collision_names[] = '{
       "snoop+victim",
@@ -328,7 +331,16 @@ module tb_tag;
     return next;
   endfunction
 
+  // The model writes a transactional touch's R under the gate of its read cycle,
+  // and the flops take it at the end of the report cycle. Fail a stimulus that stops
+  // the clock in either cycle, because the two would then differ without a check.
   function automatic void drive(input stim_t s);
+    if (s.touch && s.touch_tx && !s.gate) begin
+      fail("transactional touch with the R and W clock stopped in its read cycle");
+    end
+    if (report_touch && report_tx && !s.gate) begin
+      fail("transactional touch with the R and W clock stopped in its report cycle");
+    end
     ld_tag_req = s.ld_req;
     ld_tag_set = s.ld_set;
     ld_tag_line = s.ld_line;
@@ -520,6 +532,9 @@ module tb_tag;
       wait (step_pending);
       step_stim = with_read_sets(step_stim);
       drive(step_stim);
+      if (step_stim.touch && step_stim.touch_tx) tx_touch_reads++;
+      if (report_touch && report_tx) tx_touch_reports++;
+      if (step_stim.touch && !step_stim.touch_tx && !step_stim.gate) plain_touches_gated++;
       #1ns;
       check_and_apply(step_stim);
       report_touch = step_stim.touch;
@@ -1741,6 +1756,9 @@ module tb_tag;
     $display("tb_tag: installs %0d (%0d right after the read), starved cycles %0d", installs,
              installs_live, starved_cycles);
     $display("tb_tag: W lines invalidated by an abort %0d", gang_inval_w_lines);
+    $display("tb_tag: transactional touches %0d read and %0d reported", tx_touch_reads,
+             tx_touch_reports);
+    $display("tb_tag: plain touches with the clock off %0d", plain_touches_gated);
     $display("tb_tag: %0d cycles of set-indexed reads checked, %0d lines with R or W read",
              reads, read_marked_lines);
     $display("tb_tag: %0d load compares outside the load state set, %0d of them on a held line",
@@ -1748,7 +1766,8 @@ module tb_tag;
     foreach (collisions[name]) $display("tb_tag: collision %s %0d", name, collisions[name]);
     if (ld_hits == 0 || dr_hits == 0 || snp_hits == 0 || installs_live == 0 ||
         starved_cycles == 0 || gang_inval_w_lines == 0 || read_marked_lines == 0 ||
-        ld_other_sets_hit == 0) begin
+        ld_other_sets_hit == 0 || tx_touch_reads == 0 || tx_touch_reports == 0 ||
+        plain_touches_gated == 0) begin
       fail("a scenario was never reached");
     end
     foreach (collisions[name]) begin
