@@ -319,6 +319,14 @@ values.
   conflicting snoops only after a `CtrlFence` answered in the transaction,
   so write-set conflicts without a fence are checked by their directed tests
   alone, and signature false positives are not modelled.
+- Some checks of the unit testbench `tb_pipe` follow the design's internal
+  state rather than a model of their own: which loads the replay bound
+  watches, the store buffer's MSHR waits and dropped stores, and the line of
+  each drain write. `tb_pipe` does not check `ld_c1_tx_valid`,
+  `ld_c2_tx_valid` or `ld_c2_line`, which the top-level tests reach through
+  conflicts. `victim_load_touch` sorts its trials by the victim invalidation
+  and load touch signals inside the block to choose the adl-sig outcome it
+  expects.
 - Loads waiting for a fill are answered from the load-wait pool lowest index
   first, not oldest first.
 - The load replay bound of 5 cycles holds under drain pressure only. Snoop
