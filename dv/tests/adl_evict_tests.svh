@@ -701,7 +701,7 @@ endfunction
 // In TouchStored a transactional store of the whole doubleword is accepted in the cycle before
 // it, so the load takes its bytes from the store buffer. With snoop_line set, the run repeats
 // one in which a read-set line left, and an SNP_INVAL of that line comes before the commit.
-task automatic touch_trial(int unsigned set, touch_mode_e mode, int offset, line_t snoop_line, string what,
+task automatic victim_touch_trial(int unsigned set, touch_mode_e mode, int offset, line_t snoop_line, string what,
                            output touch_result_t result);
   line_t x;
   line_t z;
@@ -998,7 +998,7 @@ task automatic test_victim_load_touch();
     for (int offset = TouchFirstOffset; offset <= TouchLastOffset; offset++) begin
       what = $sformatf("%s, load %0d cycles from the fill", (mode == TouchDirty) ? "dirty x" : (mode == TouchClean) ? "clean x" :
                        "clean x with a store ahead of the load", offset);
-      touch_trial(32'(trial % 48), touch_mode_e'(mode), offset, '0, what, result);
+      victim_touch_trial(32'(trial % 48), touch_mode_e'(mode), offset, '0, what, result);
       tally.trials++;
       if (result.hit) tally.hits++;
       else tally.misses++;
@@ -1016,7 +1016,7 @@ task automatic test_victim_load_touch();
 
       // adl-sig: the same run again with an SNP_INVAL of the read-set line that left
       if (result.committed && result.read_set_gone) begin
-        touch_trial(32'(trial % 48), touch_mode_e'(mode), offset, result.gone, {what, ", SNP_INVAL of the line that left"}, replay);
+        victim_touch_trial(32'(trial % 48), touch_mode_e'(mode), offset, result.gone, {what, ", SNP_INVAL of the line that left"}, replay);
         if (replay.trace != result.trace) begin
           fail($sformatf("%s: setup: the repeated run differs before the snoop:%s against%s", what, replay.trace, result.trace));
         end

@@ -3018,7 +3018,7 @@ typedef enum int {
   TouchDelayed
 } touch_place_e;
 
-task automatic touch_trial(int source, int delay, int variant, bit reread, int unsigned tag, string what,
+task automatic abort_touch_trial(int source, int delay, int variant, bit reread, int unsigned tag, string what,
                            output touch_place_e place);
   line_t a;
   line_t b;
@@ -3312,7 +3312,7 @@ task automatic test_tx_abort_load_touch();
     tag++;
     touch_same_control(tag, $sformatf("%s sweep, control: A read well before, SNP_INVAL of A", names[source]));
     tag++;
-    touch_trial(source, 20, 0, 1'b1, tag,
+    abort_touch_trial(source, 20, 0, 1'b1, tag,
                 $sformatf("%s sweep, control: next transaction reads A, load 20 cycles before the source", names[source]),
                 place);
 
@@ -3328,7 +3328,7 @@ task automatic test_tx_abort_load_touch();
         kind = variant[0] ? "SNP_SHARED then SNP_INVAL of A" : "SNP_INVAL of A";
         held = variant[1] ? "held" : "taken at once";
         what = $sformatf("%s, delay %0d, %s, report %s", names[source], delay, kind, held);
-        touch_trial(source, delay, variant, 1'b0, tag, what, place);
+        abort_touch_trial(source, delay, variant, 1'b0, tag, what, place);
         counts[source][int'(place)]++;
       end
     end
