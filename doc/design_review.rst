@@ -317,11 +317,15 @@ A code review of the complete block, both builds, found the cases below.
        ``adl_regs``. ``adl_tag`` is 39,478 cells in adl-base. The short
        crossings are listed as a known issue.
      - built, target missed
-     - ``make synth`` (crossing table). ``adl_tag`` as a block finished
-       global routing with no overflow at 40% utilization, its detailed
-       routing was not finished. ``adl_sig``, ``adl_miss_fill``,
-       ``adl_miss_wb``, ``adl_snoop`` and ``adl_pipe`` as blocks routed with
-       no DRC violation (the last four on the RTL before the queue).
+     - ``make synth`` (crossing table). ``adl_sig``, ``adl_miss_fill``,
+       ``adl_miss_wb`` and ``adl_snoop`` as blocks routed with no DRC
+       violation (the last three on the RTL before the queue), and
+       ``adl_pipe`` on the present RTL with setup violated. ``adl_tag``
+       finished global routing at 40% utilization on the RTL before the
+       set-indexed ports. On the present RTL its global routing does not
+       converge: at 30% utilization, with placement density 0.50 or 0.35,
+       about 8,100 tracks of overflow remain on M2 to M5, mostly
+       horizontal, after 15 iterations (block step of ``make pnr``).
    * - 4
      - Every MSHR is busy, and both fill buffers hold installed E fills
        whose COMP_ACK waits for the stores bound to them. An older store of

@@ -288,8 +288,14 @@ values.
   `adl_tag` through global routing. No top was laid out. On the RTL with
   the registered load touch, the block step ran again for `adl_pipe`,
   which routed in 92 minutes with setup violated (worst -528.6 ps in its
-  timing report), and for `adl_tag`, which was stopped in global routing
-  after 6 hours. The other blocks were not laid out again.
+  timing report), and for `adl_tag` twice. The first run was stopped in
+  global routing after 6 hours. The second left out the flow's repair
+  during global routing (`SKIP_INCREMENTAL_REPAIR=1`) and took 30%
+  utilization, once with placement density 0.50 and once with 0.35. Both
+  reached global routing within 30 minutes and stalled there, with about
+  8,100 tracks of overflow on M2 to M5, mostly horizontal, from the 15th
+  iteration on, and both were stopped. The other blocks were not laid out
+  again.
 - Neither single-writer proof holds eight steps beyond its deepest cover,
   and neither is unbounded. On the whole block it is bounded to depth 12
   with covers at steps 9 to 18. On `adl_tag`, `adl_miss` and `adl_snoop`
