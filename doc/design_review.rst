@@ -314,7 +314,7 @@ A code review of the complete block, both builds, found the cases below.
        +229.1 ps, and 3 and 4 crossings keep less than 300 ps, on paths from
        the fill engine and the snoop's flops through the queue's choice to
        the drain reads of ``adl_data`` and the enable counters of
-       ``adl_regs``. ``adl_tag`` is 39,478 cells in adl-base. The short
+       ``adl_regs``. ``adl_tag`` is 39,234 cells in adl-base. The short
        crossings are listed as a known issue.
      - built, target missed
      - ``make synth`` (crossing table). ``adl_sig``, ``adl_miss_fill``,

@@ -119,28 +119,31 @@ compiled without optimization and the rest with `-O2`, or `-Os` in the unit
 testbenches. Repeated builds share a ccache cache when ccache is installed,
 and every mutant copy compiles into the cache of the tree.
 
-One `.ci/run`, before the load touch was registered, on a clean clone of main with an empty HOME and an empty
-compiler cache, on this 8-core machine with nothing else running, took 31.8
-minutes and 174 CPU minutes (user and system time of every process), against
-the aims of 40 minutes and 160 CPU minutes (see the known issues).
+One `.ci/run` on a clean clone of main with an empty HOME and an empty
+compiler cache, on this 8-core machine with a synthesis on two of the cores
+beside it, took 29.1 minutes and 159 CPU minutes (user and system time of
+every process), against the aims of 40 minutes and 160 CPU minutes. Run on
+two cores alone (`taskset -c 0,1`, so `nproc` gives 2), with layout runs and
+tests on the other cores, the same steps took 104 minutes and 168 CPU
+minutes, inside the 120 minutes that CI allows.
 
 | Step | Wall | CPU | Result |
 | --- | --- | --- | --- |
-| `make lint` | 6 s | 6 s | passed |
+| `make lint` | 4 s | 4 s | passed |
 | `make elab` | 18 s | 18 s | passed |
-| `make test COVERAGE=1` | 530 s | 3,728 s | 297 passed, 0 failed, 4 known |
-| `make coverage COVERAGE_RUN=0` | 5 s | 5 s | passed |
-| `make formal` | 789 s | 3,579 s | 19 tasks passed |
-| `make mutants` | 556 s | 3,089 s | 89 killed, m25 waived |
+| `make test COVERAGE=1` | 498 s | 3,378 s | 301 passed, 0 failed, 4 known |
+| `make coverage COVERAGE_RUN=0` | 4 s | 4 s | passed |
+| `make formal` | 649 s | 3,059 s | 19 tasks passed |
+| `make mutants` | 570 s | 3,097 s | 93 killed, m25 waived |
 
-Coverage of the top-level tests (`make coverage`): 130 of the 136 cover
-points in the RTL are hit in at least one build, and the other six are
+Coverage of the top-level tests (`make coverage`): 131 of the 136 cover
+points in the RTL are hit in at least one build, and the other five are
 excluded with their reasons.
 
 | Build | Lines | Branches |
 | --- | --- | --- |
-| adl-base | 2,386 of 2,412 (98.9%) | 1,032 of 1,042 (99.0%) |
-| adl-sig | 2,422 of 2,444 (99.1%) | 1,048 of 1,056 (99.2%) |
+| adl-base | 2,433 of 2,459 (98.9%) | 1,050 of 1,060 (99.1%) |
+| adl-sig | 2,469 of 2,491 (99.1%) | 1,066 of 1,074 (99.3%) |
 
 ## Measured results
 
@@ -158,19 +161,19 @@ excluded with their reasons.
 | SRAM macro enables per access, random transactional mix | at most 1.3 | 2.27 (data 1.18, tag 1.09), missed | `make test` |
 | Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.6% | `make test` |
 | Signature false positives, 1,000 snoops to unread lines after 208 R-line evictions | reported | 1.6% (estimate 1.24%) | `make test` |
-| Lines and branches covered, each build | at least 90% | 98.9% and 99.0% (adl-base), 99.1% and 99.2% (adl-sig) | `make coverage` |
+| Lines and branches covered, each build | at least 90% | 98.9% and 99.1% (adl-base), 99.1% and 99.3% (adl-sig) | `make coverage` |
 | Clock, both builds, before placement | 400 MHz | met by the whole design and unit by unit (+264.7 ps adl-base, +229.1 ps adl-sig), with 3 and 4 crossings short of their 300 ps budget, see below | `make synth` |
 | Clock, both builds, after layout | 400 MHz | not met, no top laid out; four adl-base blocks routed, see the known issues | `make pnr` |
 
-Synthesis (`make synth NUM_CORES=3`, before placement, data pins only, ideal
+Synthesis (`make synth NUM_CORES=2`, before placement, data pins only, ideal
 clock), run on the RTL as it stands. The flow reads the 2,500 ps period from the SDC. The same run checks that no
 output port is reached from an input port through logic alone (no path
 found in either build).
 
 | Build | Cells | Flops | Macros | Setup WNS, slow corner | Hold WNS, slow corner | Setup WNS, fast corner | Hold WNS, fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| adl-base | 132,741 | 14,877 | 10 | +306.7 ps | +35.3 ps | +1307.2 ps | +18.3 ps |
-| adl-sig | 143,277 | 16,931 | 10 | +220.4 ps | +35.3 ps | +1331.7 ps | +19.5 ps |
+| adl-base | 130,311 | 14,877 | 10 | +219.4 ps | +35.3 ps | +1335.6 ps | +14.5 ps |
+| adl-sig | 143,793 | 16,931 | 10 | +391.7 ps | +35.3 ps | +1341.4 ps | +18.5 ps |
 
 `make synth` also synthesizes the design unit by unit, prints cells and
 flops per unit, times the units together at the slow corner and prints the
@@ -184,7 +187,7 @@ from the fill engine's and the snoop's flops through the drain queue's
 choice to the drain reads of `adl_data` and its enable counters in
 `adl_regs`. The load's pseudo-LRU touch leaves `adl_pipe` from flops, so
 the data grant ends in `adl_pipe`. Hold slack is at least +35.3 ps in both
-builds. `adl_tag` is 39,478 cells in adl-base.
+builds. `adl_tag` is 39,234 cells in adl-base.
 
 Both builds are above the 40,000 cells at which layout runs whole, so `make
 pnr` hardens seven units as blocks (`adl_tag`, `adl_pipe`, `adl_data` and
@@ -212,11 +215,8 @@ beat at 11 and a WR_BACK data beat at 14. A `race` task reaches a write-back
 that leaves after a snoop took its line (see the known issues). The same
 rules run in every top-level test, in a checker bound to `adl_l1`. `make
 mutants` runs 94 deliberate one-line RTL faults, and m25 is waived as
-equivalent, with its proof in `make formal`. The CI figures above are of
-the table before the load touch was registered (89 killed). The 21 rows of
-`adl_tag` and `adl_pipe_load`, six of them new, were run on the current RTL
-(`dv/mutants/run.sh`) and all are killed. The full table has not been run
-since.
+equivalent, with its proof in `make formal`. The other 93 are killed (CI
+figures above).
 
 Protocol models (`make model MODEL_THREADS=2`, outside CI; the last row with
 `MODEL_TIMEOUT=3600 MODEL_CONFIGS=tx-full`). What each run checks and leaves
@@ -339,12 +339,6 @@ values.
   and fill traffic on the load's way is outside it.
 - `adl_tag` keeps its drain copy 1 grant and D2 state ports, which no unit
   uses since the drain computes its own grant and the queue reads no state.
-- One `.ci/run` takes 174 CPU minutes against the aim of 160 (31.8 minutes
-  wall on 8 cores, figures above). `make test` (62 CPU minutes) and `make
-  formal` (60) take most of it, and the snoop sweeps around victim and
-  upgrade fills added 11 test runs. Spread over 2 cores, its CPU time comes
-  to 87 minutes, inside the 120 minutes that CI allows (not measured on 2
-  cores).
 - Mutant m85 sets a flag that feeds only an assertion of `adl_pipe_dqueue`,
   and m88 is killed by the one-client-per-macro assertion of `adl_data`
   rather than by the testbench's model.
