@@ -653,7 +653,6 @@ typedef struct {
   int after_x;
   int committed;
   int aborted;
-  int snoop_aborts;
 } touch_tally_t;
 
 // how x is held and how the load finds its bytes without a macro read
@@ -845,9 +844,7 @@ task automatic victim_touch_trial(int unsigned set, touch_mode_e mode, int offse
   fill = fill_of(z, start);
   if (fill < 0 || seen_fills[fill].error || seen_fills[fill].state != MesiE) fail($sformatf("%s: setup: z was not granted E", what));
   if (seen_fills[fill].at != fill_at) fail($sformatf("%s: setup: the fill of z came in cycle %0d, planned for %0d", what, seen_fills[fill].at, fill_at));
-  load = -1;
-  /*verilator unroll_disable*/
-  for (int i = first_load; i < u_core.load_log.size(); i++) if (u_core.load_log[i].dw == dw_at(x, 5)) load = i;
+  load = latest_load(dw_at(x, 5), first_load);
   if (load < 0) fail($sformatf("%s: the load of x was not answered", what));
   if (u_core.load_log[load].error) fail($sformatf("%s: the load of x was answered with error", what));
   expected_x = with_stores(x, base_x, first_store);
@@ -1021,7 +1018,6 @@ task automatic test_victim_load_touch();
           fail($sformatf("%s: setup: the repeated run differs before the snoop:%s against%s", what, replay.trace, result.trace));
         end
         tally.replays++;
-        tally.snoop_aborts++;
       end
       trial++;
     end

@@ -252,9 +252,9 @@ task automatic peer_sees(int which, line_t line, line_data_t expected, string wh
   same_line(line, copy, expected, what);
 endtask
 
-function automatic int latest_load(dw_t dw);
+function automatic int latest_load(dw_t dw, int from = 0);
   /*verilator unroll_disable*/
-  for (int i = u_core.load_log.size() - 1; i >= 0; i--) if (u_core.load_log[i].dw == dw) return i;
+  for (int i = u_core.load_log.size() - 1; i >= from; i--) if (u_core.load_log[i].dw == dw) return i;
   return -1;
 endfunction
 
@@ -3158,9 +3158,7 @@ task automatic abort_touch_trial(int source, int delay, int variant, bit reread,
   end
 
   // where the load of A read its row
-  load = -1;
-  /*verilator unroll_disable*/
-  for (int i = first_load; i < u_core.load_log.size(); i++) if (u_core.load_log[i].dw == dw_at(a, 2)) load = i;
+  load = latest_load(dw_at(a, 2), first_load);
 
   // A hit that wins its way is answered three cycles after acceptance and reads its row in C1,
   // the cycle after acceptance. A slower answer leaves the read cycle open, so it is not placed.
