@@ -342,15 +342,23 @@ model:
 
 include syn/blocks/partition.mk
 
-.PHONY: budgets pnr-report
+.PHONY: budgets pnr-report pnr-blocks pnr-tops
 
-PNR_BUILD ?= base
 build_blocks = $(ADL_SHARED_BLOCKS) $(ADL_BUILD_BLOCKS) $(if $(filter sig,$(1)),$(ADL_SIG_BLOCKS))
-PNR_BLOCKS := $(call build_blocks,$(PNR_BUILD))
 SYN_LIBS = $(wildcard $(PLATFORM_DIR)/lib/NLDM/*SS*.lib*) $(MACRO_LIBS)
 
-# a hardened block is laid out with its own configuration; a block that both
-# builds share goes to the variant named shared
+# every layout of make pnr as <design>-<variant>: a block that both builds
+# share is hardened once under the variant named shared, the other blocks and
+# the top once per build
+block_variant = $(if $(filter $(1),$(ADL_SHARED_BLOCKS)),shared,$(2))
+PNR_BLOCKS := $(foreach block,$(ADL_SHARED_BLOCKS),$(block)-shared) \
+  $(foreach build,$(BUILDS),$(foreach block,$(ADL_BUILD_BLOCKS) $(if $(filter sig,$(build)),$(ADL_SIG_BLOCKS)),$(block)-$(build)))
+PNR_TOPS := $(foreach build,$(BUILDS),$(TOP)-$(build))
+build_layouts = $(foreach block,$(call build_blocks,$(1)),$(block)-$(call block_variant,$(block),$(1))) $(TOP)-$(1)
+
+# layouts run PNR_JOBS at a time, each on NUM_CORES cores
+PNR_JOBS ?= $(shell n=$$(( $(NPROC) / $(NUM_CORES) )); echo $$(( n > 0 ? n : 1 )))
+
 ORFS_BLOCK = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/blocks/$(1)/config.mk ADL_ROOT=$(CURDIR) ADL_BUILD=$(2) \
   WORK_HOME=$(CURDIR)/build/pnr FLOW_VARIANT=$(3) NUM_CORES=$(NUM_CORES) \
@@ -358,25 +366,6 @@ ORFS_BLOCK = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 ORFS_TOP = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk ADL_ROOT=$(CURDIR) ADL_BUILD=$(1) ADL_LAYOUT=1 \
   WORK_HOME=$(CURDIR)/build/pnr FLOW_VARIANT=$(1) NUM_CORES=$(NUM_CORES)
-block_variant = $(if $(filter $(1),$(ADL_SHARED_BLOCKS)),shared,$(2))
-
-synth:
-	@command -v openroad > /dev/null || { echo "synth: openroad not found on PATH"; exit 1; }
-	@mkdir -p build/syn
-	@[ -f $(FLOW_HOME)/Makefile ] || { echo "synth: no flow in FLOW_HOME=$(FLOW_HOME)"; exit 1; }
-	@$(foreach build,$(BUILDS),\
-	echo "synth: $(build) build"; \
-	$(call ORFS,$(build),syn) synth > build/syn/$(build).log 2>&1 \
-	  || { tail -30 build/syn/$(build).log; echo "synth: $(build) build FAILED"; exit 1; }; \
-	$(call check_period,$(build),syn,synth); \
-	$(call ORFS,$(build),syn) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=adl_timing \
-	  ADL_STAGE=synth ADL_TIMING_REPORT=$(CURDIR)/build/syn/$(build)/timing.rpt \
-	  >> build/syn/$(build).log 2>&1 \
-	  || { tail -30 build/syn/$(build).log; echo "synth: timing of the $(build) build FAILED"; exit 1; };)
-	@status=0; \
-	$(MAKE) --no-print-directory budgets || status=1; \
-	python3 syn/report.py $(foreach build,$(BUILDS),build/syn/$(build)/timing.rpt) || status=1; \
-	exit $$status
 
 # Units are kept apart in a second, hierarchical synthesis of each build, which
 # gives the cells and flops per unit, the worst path of every crossing between
@@ -406,38 +395,65 @@ budgets:
 	  | sort > build/syn/shared/budget/$(block).sdc;)
 	@python3 syn/report.py --units $(foreach build,$(BUILDS),build/syn/$(build)/units.rpt)
 
+# Every block of both builds is laid out first, then the top of each build
+# with its blocks as macros. A failed layout does not stop the others, and
+# the target fails when any layout fails or misses its checks.
 pnr:
 	@command -v openroad > /dev/null || { echo "pnr: openroad not found on PATH"; exit 1; }
 	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr: no flow in FLOW_HOME=$(FLOW_HOME)"; exit 1; }
-	@case "$(PNR_BUILD)" in base|sig) ;; *) echo "pnr: PNR_BUILD must be base or sig"; exit 1;; esac
 	@mkdir -p build/pnr/reports
 	@if ! ls $(foreach build,$(BUILDS),build/syn/$(build)/budget/*.sdc) build/syn/shared/budget/*.sdc > /dev/null 2>&1; then \
 	  $(MAKE) --no-print-directory budgets; \
 	fi
-	@$(foreach block,$(PNR_BLOCKS),\
-	variant=$(call block_variant,$(block),$(PNR_BUILD)); \
-	echo "pnr: block $(block), $$variant (log: build/pnr/reports/$(block)-$$variant.log)"; \
-	$(call ORFS_BLOCK,$(block),$(PNR_BUILD),$$variant) generate_abstract \
-	  > build/pnr/reports/$(block)-$$variant.log 2>&1 \
-	  || { tail -30 build/pnr/reports/$(block)-$$variant.log; echo "pnr: block $(block) FAILED"; exit 1; }; \
-	$(call ORFS_BLOCK,$(block),$(PNR_BUILD),$$variant) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
-	  RUN_LOG_NAME_STEM=adl_timing ADL_STAGE=final \
-	  ADL_TIMING_REPORT=$(CURDIR)/build/pnr/reports/$(block)-$$variant.rpt \
-	  >> build/pnr/reports/$(block)-$$variant.log 2>&1 \
-	  || { tail -30 build/pnr/reports/$(block)-$$variant.log; echo "pnr: timing of block $(block) FAILED"; exit 1; };)
-	@echo "pnr: top $(TOP), $(PNR_BUILD) build (log: build/pnr/reports/$(TOP)-$(PNR_BUILD).log)"
-	@$(call ORFS_TOP,$(PNR_BUILD)) finish > build/pnr/reports/$(TOP)-$(PNR_BUILD).log 2>&1 \
-	  || { tail -30 build/pnr/reports/$(TOP)-$(PNR_BUILD).log; echo "pnr: top of the $(PNR_BUILD) build FAILED"; exit 1; }
-	@$(call ORFS_TOP,$(PNR_BUILD)) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=adl_timing \
-	  ADL_STAGE=final ADL_TIMING_REPORT=$(CURDIR)/build/pnr/reports/$(TOP)-$(PNR_BUILD).rpt \
-	  >> build/pnr/reports/$(TOP)-$(PNR_BUILD).log 2>&1 \
-	  || { tail -30 build/pnr/reports/$(TOP)-$(PNR_BUILD).log; echo "pnr: timing of the $(PNR_BUILD) top FAILED"; exit 1; }
-	@$(MAKE) --no-print-directory pnr-report
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) pnr-blocks || status=1; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) pnr-tops || status=1; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
 
-# the figures of every block and the top of PNR_BUILD, from the flow's reports
+pnr-blocks: $(addprefix build/pnr/reports/,$(addsuffix .rpt,$(PNR_BLOCKS)))
+pnr-tops: $(addprefix build/pnr/reports/,$(addsuffix .rpt,$(PNR_TOPS)))
+
+# a block: $(1) is the block, $(2) its variant; a shared block takes the
+# adl-base file list, in which its logic is the same
+define pnr_block
+build/pnr/reports/$(1)-$(2).rpt:
+	@echo "pnr: block $(1), $(2) (log: build/pnr/reports/$(1)-$(2).log)"
+	@rm -f $$@
+	@$$(call ORFS_BLOCK,$(1),$(if $(filter shared,$(2)),base,$(2)),$(2)) generate_abstract \
+	  > build/pnr/reports/$(1)-$(2).log 2>&1 \
+	  || { tail -30 build/pnr/reports/$(1)-$(2).log; echo "pnr: block $(1), $(2) FAILED"; exit 1; }
+	@$$(call ORFS_BLOCK,$(1),$(if $(filter shared,$(2)),base,$(2)),$(2)) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
+	  RUN_LOG_NAME_STEM=adl_timing ADL_STAGE=final ADL_TIMING_REPORT=$(CURDIR)/$$@.tmp \
+	  >> build/pnr/reports/$(1)-$(2).log 2>&1 \
+	  || { tail -30 build/pnr/reports/$(1)-$(2).log; echo "pnr: timing of block $(1), $(2) FAILED"; exit 1; }
+	@mv $$@.tmp $$@
+	@python3 syn/report.py --layout build/pnr $(1)-$(2)
+endef
+$(foreach layout,$(PNR_BLOCKS),$(eval $(call pnr_block,$(word 1,$(subst -, ,$(layout))),$(word 2,$(subst -, ,$(layout))))))
+
+# a top, after its blocks
+define pnr_top
+build/pnr/reports/$(TOP)-$(1).rpt:
+	@echo "pnr: top $(TOP), $(1) build (log: build/pnr/reports/$(TOP)-$(1).log)"
+	@rm -f $$@
+	@for layout in $(filter-out $(TOP)-$(1),$(call build_layouts,$(1))); do \
+	  [ -f build/pnr/reports/$$$$layout.rpt ] || { echo "pnr: top of the $(1) build not run, block $$$$layout has no layout"; exit 1; }; \
+	done
+	@$$(call ORFS_TOP,$(1)) finish > build/pnr/reports/$(TOP)-$(1).log 2>&1 \
+	  || { tail -30 build/pnr/reports/$(TOP)-$(1).log; echo "pnr: top of the $(1) build FAILED"; exit 1; }
+	@$$(call ORFS_TOP,$(1)) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=adl_timing \
+	  ADL_STAGE=final ADL_TIMING_REPORT=$(CURDIR)/$$@.tmp \
+	  >> build/pnr/reports/$(TOP)-$(1).log 2>&1 \
+	  || { tail -30 build/pnr/reports/$(TOP)-$(1).log; echo "pnr: timing of the $(1) top FAILED"; exit 1; }
+	@mv $$@.tmp $$@
+	@python3 syn/report.py --layout build/pnr $(TOP)-$(1)
+endef
+$(foreach build,$(BUILDS),$(eval $(call pnr_top,$(build))))
+
+# the figures of every layout, from the flow's reports
 pnr-report:
-	@python3 syn/report.py --layout build/pnr \
-	  $(foreach block,$(PNR_BLOCKS),$(block)-$(call block_variant,$(block),$(PNR_BUILD))) $(TOP)-$(PNR_BUILD)
+	@python3 syn/report.py --layout build/pnr $(PNR_BLOCKS) $(PNR_TOPS)
 
 # coverage, formal and mutants
 
