@@ -209,7 +209,9 @@ module adl_pipe_drain
   assign d1_clean = d1_clean_ask && !d1_line_queued;
   assign d1_clean_wait = d1_clean_ask && d1_line_queued;
 
-  assign d1_needs_miss = d1_valid_q && !d1_owned && !d1_kill && !d1_busy;
+  // owned and killed ways are folded before the late hit way is applied
+  assign d1_needs_miss = d1_valid_q && !tx_abort_i && !d1_busy &&
+                         !(|(d1_way_hot & (d1_set_owned | d1_kill_hot)));
   assign d1_cancel = d1_valid_q && (d1_kill || d1_busy || d1_clean_ask);
   assign d1_go = d1_valid_q && d1_owned && !d1_kill && !d1_busy && !(d1_tx && d1_dirty);
 

@@ -140,7 +140,13 @@ module adl_pipe_load
   logic c0_advance;
   logic c1_free;
 
-  assign ld_req_ready_o = up_q & ~hold_valid_q & (c1_valid_q ? ld_miss_room2_i : ld_miss_room1_i);
+  // the room inputs arrive late, so each meets only an and-or on flops
+  logic admit_one;
+  logic admit_two;
+
+  assign admit_one = up_q & ~hold_valid_q & ~c1_valid_q;
+  assign admit_two = up_q & ~hold_valid_q & c1_valid_q;
+  assign ld_req_ready_o = (admit_one & ld_miss_room1_i) | (admit_two & ld_miss_room2_i);
   assign in_accept = ld_req_valid_i & ld_req_ready_o;
   assign ld_accept_o = in_accept;
   assign c0_valid = hold_valid_q | in_accept;

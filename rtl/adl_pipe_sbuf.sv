@@ -147,17 +147,23 @@ module adl_pipe_sbuf
     end
   end
 
+  // The lowest free entry is found from flops, so a store that does not
+  // merge only gates it and the late address compare is the last step.
+  logic [Entries-1:0] first_free;
+  logic alloc_any;
+
   always_comb begin
-    alloc_sel = '0;
-    if (st_write && !(|merge_sel)) begin
-      for (int i = Entries - 1; i >= 0; i--) begin
-        if (!valid[i]) begin
-          alloc_sel = '0;
-          alloc_sel[i] = 1'b1;
-        end
+    first_free = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (!valid[i]) begin
+        first_free = '0;
+        first_free[i] = 1'b1;
       end
     end
   end
+
+  assign alloc_any = st_write && !(|merge_sel);
+  assign alloc_sel = alloc_any ? first_free : '0;
 
   assign write_sel = merge_sel | alloc_sel;
   assign close_all = drain_req_i || occupied >= CountWidth'(CloseOccupancy);
@@ -208,16 +214,17 @@ module adl_pipe_sbuf
       d1_release_sel[i] = d1_release_i && d1_release_entry_i == EntryIdWidth'(i);
       done_sel[i] = mshr_done_valid_i && mshr_q[i] == mshr_done_id_i;
       error_drop[i] = 1'b0;
+      // freeing is set branch by branch, apart from the next state, which a
+      // free entry takes from the late store allocation
+      free_now[i] = 1'b0;
       state_d[i] = state_q[i];
       case (state_q[i])
         EntryFree: begin
-          if (alloc_sel[i]) begin
-            state_d[i] = EntryOpen;
-          end
+          state_d[i] = EntryFree;
         end
         EntryOpen: begin
-          if (close_all || age_q[i] == AgeLimit || &(mask_q[i] | (write_sel[i] ? st_mask : '0)))
-          begin
+          if (close_all || age_q[i] == AgeLimit || &mask_q[i] ||
+              (write_sel[i] && &(mask_q[i] | st_mask))) begin
             state_d[i] = EntryClosed;
           end
         end
@@ -229,6 +236,7 @@ module adl_pipe_sbuf
         EntryDrain: begin
           if (queue_free_i[i]) begin
             state_d[i] = EntryFree;
+            free_now[i] = 1'b1;
           end else if (queue_retry_i[i]) begin
             state_d[i] = EntryClosed;
           end else if (d1_release_sel[i]) begin
@@ -238,6 +246,7 @@ module adl_pipe_sbuf
             end else if (done_on_release) begin
               state_d[i] = mshr_done_error_i ? EntryFree : EntryClosed;
               error_drop[i] = mshr_done_error_i;
+              free_now[i] = mshr_done_error_i;
             end else begin
               state_d[i] = EntryWait;
             end
@@ -247,14 +256,22 @@ module adl_pipe_sbuf
           if (done_sel[i]) begin
             state_d[i] = mshr_done_error_i ? EntryFree : EntryClosed;
             error_drop[i] = mshr_done_error_i;
+            free_now[i] = mshr_done_error_i;
           end
         end
-        default: state_d[i] = EntryFree;
+        default: begin
+          state_d[i] = EntryFree;
+          free_now[i] = 1'b1;
+        end
       endcase
       if (tx_abort_i) begin
         state_d[i] = EntryFree;
+        free_now[i] = valid[i];
       end
-      free_now[i] = valid[i] && state_d[i] == EntryFree;
+      // a store is never written in the abort cycle, so the allocation is applied last
+      if (alloc_sel[i]) begin
+        state_d[i] = EntryOpen;
+      end
     end
   end
 
@@ -319,7 +336,7 @@ module adl_pipe_sbuf
       pressure_q <= lookup_count >= CountWidth'(PressureCount);
       st_ready_q <= 1'b0;
       for (int i = 0; i < Entries; i++) begin
-        if (state_d[i] == EntryFree) begin
+        if (free_now[i] || (state_q[i] == EntryFree && !alloc_sel[i])) begin
           st_ready_q <= 1'b1;
         end
       end
@@ -438,6 +455,7 @@ module adl_pipe_sbuf
   logic pick_order_broken;
   logic [Entries-1:0] waiting;
   logic [Entries-1:0] draining;
+  logic [Entries-1:0] free_next;
 
   always_comb begin
     open_row_clash = 1'b0;
@@ -445,6 +463,7 @@ module adl_pipe_sbuf
     for (int i = 0; i < Entries; i++) begin
       waiting[i] = state_q[i] == EntryWait;
       draining[i] = state_q[i] == EntryDrain;
+      free_next[i] = state_d[i] == EntryFree;
       for (int j = 0; j < Entries; j++) begin
         if (i != j && state_q[i] == EntryOpen && state_q[j] == EntryOpen && row_q[i] == row_q[j])
         begin
@@ -510,6 +529,11 @@ module adl_pipe_sbuf
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    d1_release_i |-> !queue_held_i[d1_release_entry_i])
   else $error("d1 released a queued entry");
+
+  a_free_next_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (free_now | (~valid & ~alloc_sel)) == free_next)
+  else $error("free entries after this cycle differ from the next state");
 
   a_bound_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (bound_q & ~valid) == '0)

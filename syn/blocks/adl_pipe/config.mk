@@ -4,4 +4,9 @@ ADL_BLOCK_SHARED = 1
 
 export CORE_UTILIZATION = 30
 
+# Several port pairs are joined by a single gate (room to load ready, load
+# address to tag set) with under 100 ps between their budgets, which a buffer
+# at each port would use up. The resizer still buffers ports that need it.
+export DONT_BUFFER_PORTS ?= 1
+
 include $(ADL_SYN_DIR)/blocks/block.mk
