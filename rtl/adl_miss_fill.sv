@@ -720,10 +720,12 @@ module adl_miss_fill
   adl_mesi_e       tw_state_q;
   logic            tw_r_q;
   logic            tw_r;
+  logic            install_ready;
   logic            done_install;
   logic            rw_start;
 
-  assign done_install = tw_req_q && !rw_pend_q && fill_tag_wr_gnt_i;
+  assign install_ready = tw_req_q && !rw_pend_q;
+  assign done_install  = install_ready && fill_tag_wr_gnt_i;
   assign rw_start     = done_install && !tw_r_q && !tx_abort_i && !victim_hold_i &&
                         (mshr_txld_now_i[tag_mshr] || fill_state_i[tag_fb][tag_way].r);
 
@@ -769,12 +771,43 @@ module adl_miss_fill
 
   // An errored upgrade drops its S copy, because the home node no longer lists this
   // block for the line. It shares the registered invalidate port with the victim engine.
-  assign error_drop = tag_any && tag_error && mshr_upgrade_i[tag_mshr] &&
-                      (fill_state_i[tag_fb][tag_way].mesi != MesiI);
+  // The line states arrive late and reach the install report. The buffer and way of the
+  // tag engine are decoded from flops, and the states are selected in pairs that are
+  // kept, which holds synthesis to a shallow and-or instead of a chain of wide gates.
+  localparam int unsigned TagPairs = FillNum * NumWays / 2;
+
+  (* keep *) logic [FillNum-1:0][NumWays-1:0] tag_pick;
+  logic      [FillNum*NumWays-1:0]            tag_valid_terms;
+  (* keep *) logic [TagPairs-1:0]             tag_valid_pairs;
+  logic                                       tag_state_valid;
+
+  always_comb begin
+    tag_pick = '0;
+    tag_pick[tag_fb][tag_way] = 1'b1;
+    for (int f = 0; f < FillNum; f++) begin
+      for (int w = 0; w < NumWays; w++) begin
+        tag_valid_terms[f*NumWays+w] = tag_pick[f][w] && (fill_state_i[f][w].mesi != MesiI);
+      end
+    end
+    for (int p = 0; p < TagPairs; p++) begin
+      tag_valid_pairs[p] = tag_valid_terms[2*p] || tag_valid_terms[2*p+1];
+    end
+    tag_state_valid = |tag_valid_pairs;
+  end
+
+  assign error_drop = tag_any && tag_error && mshr_upgrade_i[tag_mshr] && tag_state_valid;
   assign error_decide = error_drop && !eng_go && !error_inval;
 
-  // an errored fill completes in the cycle its S copy is dropped
-  assign install = (tag_any && tag_error && (!error_drop || error_inval)) || done_install;
+  // An errored fill completes in the cycle its S copy is dropped. The install is split
+  // into the part known early and the errored fill that waits on a valid S copy, and
+  // both are kept, so the late line state passes a single gate after the and-or.
+  (* keep *) logic install_known;
+  (* keep *) logic install_unless_valid;
+
+  assign install_known = done_install ||
+                         (tag_any && tag_error && (error_inval || !mshr_upgrade_i[tag_mshr]));
+  assign install_unless_valid = tag_any && tag_error;
+  assign install = install_known || (install_unless_valid && !tag_state_valid);
 
   // R set on a victim in its judging cycle by a load served from the row buffer leaves
   // with the line. The transaction then aborts with a capacity cause, one cycle later.
@@ -805,7 +838,6 @@ module adl_miss_fill
   logic [FillNum-1:0] ack_mask;
   logic [FillIdW-1:0] ack_fb;
   logic               ack_now;
-  logic [FillNum-1:0] free_mask;
   logic [FillIdW-1:0] free_fb;
   logic               free_error;
 
@@ -838,20 +870,36 @@ module adl_miss_fill
     end
   end
 
-  // an errored fill completes at its free, which gives way to a good install
+  // An errored fill completes at its free, which gives way to a good install. The free
+  // is worked out for both values of the tag write grant, which arrives late, and the
+  // grant picks one at the end.
+  logic      [FillNum-1:0]              free_base;
+  logic      [FillNum-1:0]              free_mask;
+  (* keep *) logic [1:0]                free_valid_by;
+  (* keep *) logic [1:0][FillIdW-1:0]   free_fb_by;
+  (* keep *) logic [1:0][MshrIdW-1:0]   free_id_by;
+  (* keep *) logic [1:0]                free_error_by;
+
   always_comb begin
     for (int f = 0; f < FillNum; f++) begin
-      free_mask[f] = fb_valid_q[f] && fb_installed_q[f] &&
+      free_base[f] = fb_valid_q[f] && fb_installed_q[f] &&
                      (fb_acked_q[f] || (ack_now && (ack_fb == FillIdW'(f)))) &&
-                     !mshr_waiting_i[fb_mshr_q[f]] && !(fb_error_q[f] && done_install);
+                     !mshr_waiting_i[fb_mshr_q[f]];
+    end
+    for (int g = 0; g < 2; g++) begin
+      free_mask = free_base & ~(fb_error_q & {FillNum{install_ready && g == 1}});
+      free_fb_by[g]    = oldest_fill(free_mask, fb_older_q);
+      free_valid_by[g] = |free_mask;
+      free_id_by[g]    = fb_mshr_q[free_fb_by[g]];
+      free_error_by[g] = free_valid_by[g] && fb_error_q[free_fb_by[g]];
     end
   end
 
-  assign free_fb            = oldest_fill(free_mask, fb_older_q);
-  assign free_valid_o       = |free_mask;
-  assign free_id_o          = fb_mshr_q[free_fb];
+  assign free_fb            = free_fb_by[fill_tag_wr_gnt_i];
+  assign free_valid_o       = free_valid_by[fill_tag_wr_gnt_i];
+  assign free_id_o          = free_id_by[fill_tag_wr_gnt_i];
   assign fb_free_o          = free_valid_o;
-  assign free_error         = free_valid_o && fb_error_q[free_fb];
+  assign free_error         = free_error_by[fill_tag_wr_gnt_i];
 
   assign mshr_done_valid_o  = done_install || free_error;
   assign mshr_done_id_o     = done_install ? tag_mshr : free_id_o;
@@ -879,25 +927,30 @@ module adl_miss_fill
 
   assign capacity_abort_o = capacity_q || error_abort_q || r_lost_q;
 
-  // drains must not upgrade into a way chosen as a victim and not yet evicted
+  // Drains must not upgrade into a way chosen as a victim and not yet evicted, nor may a
+  // clean copy be taken of it. The set compares are kept apart from the way compares,
+  // because the ways and the upgrade flag arrive late and synthesis would otherwise put
+  // them at the bottom of one deep tree.
+  logic [FillNum-1:0] held;
+  (* keep *) logic [FillNum-1:0] dr_held_set;
+  (* keep *) logic [FillNum-1:0] clean_held_set;
+
   always_comb begin
-    dr_block_o = 1'b0;
     for (int f = 0; f < FillNum; f++) begin
-      if (fb_valid_q[f] && fb_chosen_q[f] && !fb_evicted_q[f] && (fb_set_q[f] == line_set(
-              dr_line_i
-          )) && (fb_way_q[f] == dr_way_i)) begin
-        dr_block_o = dr_upgrade_i;
-      end
+      held[f]           = fb_valid_q[f] && fb_chosen_q[f] && !fb_evicted_q[f];
+      dr_held_set[f]    = held[f] && (fb_set_q[f] == line_set(dr_line_i));
+      clean_held_set[f] = held[f] && (fb_set_q[f] == line_set(dr_clean_line_i));
     end
   end
 
-  // nor may a clean copy be taken of a way chosen as a victim and not yet evicted
   always_comb begin
+    dr_block_o   = 1'b0;
     copy_block_o = 1'b0;
     for (int f = 0; f < FillNum; f++) begin
-      if (fb_valid_q[f] && fb_chosen_q[f] && !fb_evicted_q[f] && (fb_set_q[f] == line_set(
-              dr_clean_line_i
-          )) && (fb_way_q[f] == dr_clean_way_i)) begin
+      if (dr_held_set[f] && (fb_way_q[f] == dr_way_i)) begin
+        dr_block_o = dr_upgrade_i;
+      end
+      if (clean_held_set[f] && (fb_way_q[f] == dr_clean_way_i)) begin
         copy_block_o = 1'b1;
       end
     end

@@ -76,6 +76,21 @@ module adl_miss_wb
     end
   endfunction
 
+  // Line compares against a late input are split into byte chunks whose results are kept,
+  // because synthesis otherwise reduces the 38 bit compare through a chain of wide gates.
+  localparam int unsigned LineChunks = (LineAddrWidth + 7) / 8;
+
+  function automatic logic [LineChunks-1:0] chunks_equal(input logic [LineAddrWidth-1:0] a,
+                                                         input logic [LineAddrWidth-1:0] b);
+    logic [LineChunks*8-1:0] a_wide;
+    logic [LineChunks*8-1:0] b_wide;
+    a_wide = (LineChunks * 8)'(a);
+    b_wide = (LineChunks * 8)'(b);
+    for (int c = 0; c < LineChunks; c++) begin
+      chunks_equal[c] = a_wide[c*8+:8] == b_wide[c*8+:8];
+    end
+  endfunction
+
   function automatic logic [WbIdW-1:0] highest_wb(input logic [WbNum-1:0] vec);
     highest_wb = '0;
     for (int i = 0; i < WbNum; i++) begin
@@ -98,6 +113,9 @@ module adl_miss_wb
   logic [WbNum-1:0]                    ack_mask;
   logic [WbNum-1:0]                    drop_mask;
   logic [WbNum-1:0]                    release_mask;
+  (* keep *) logic [WbNum-1:0][LineChunks-1:0] snp_chunks;
+  (* keep *) logic [WbNum-1:0][LineChunks-1:0] clean_chunks;
+  (* keep *) logic [WbNum-1:0][LineChunks-1:0] d1_chunks;
   logic [WbNum-1:0]                    snp_match;
   logic [WbNum-1:0]                    clean_match;
   logic [WbNum-1:0]                    d1_match;
@@ -113,9 +131,12 @@ module adl_miss_wb
                           !(req_sent_valid_i && (req_sent_idx_i == WbIdW'(k))) && !snp_wb_hold_i[k];
       // an acknowledged entry stays while a snoop still has to read it
       release_mask[k] = valid_q[k] && (acked_q[k] || ack_mask[k]) && !snp_wb_hold_i[k];
-      snp_match[k] = valid_q[k] && !acked_q[k] && (line_q[k] == snp_miss_line_i);
-      clean_match[k] = valid_q[k] && !acked_q[k] && (line_q[k] == dr_clean_line_i);
-      d1_match[k] = valid_q[k] && !acked_q[k] && (line_q[k] == dr_d1_line_i);
+      snp_chunks[k] = chunks_equal(line_q[k], snp_miss_line_i);
+      clean_chunks[k] = chunks_equal(line_q[k], dr_clean_line_i);
+      d1_chunks[k] = chunks_equal(line_q[k], dr_d1_line_i);
+      snp_match[k] = valid_q[k] && !acked_q[k] && (&snp_chunks[k]);
+      clean_match[k] = valid_q[k] && !acked_q[k] && (&clean_chunks[k]);
+      d1_match[k] = valid_q[k] && !acked_q[k] && (&d1_chunks[k]);
       copy_read_mask[k] = valid_q[k] && copy_q[k] && !copy_read_q[k];
     end
   end
@@ -245,8 +266,20 @@ module adl_miss_wb
 
   assign snp_wb_hit_o      = |snp_match;
   assign snp_wb_id_o       = lowest_wb(snp_match);
-  assign snp_wb_rd_data_o  = data_q[snp_wb_rd_id_i];
   assign snp_wb_rd_ready_o = valid_q[snp_wb_rd_id_i] && (&rows_q[snp_wb_rd_id_i]);
+
+  // The snoop's read id arrives late and selects 512 bits, so it is decoded once and the
+  // decode is kept, which leaves an and-or behind the select buffers.
+  (* keep *) logic [WbNum-1:0] snp_rd_pick;
+
+  always_comb begin
+    snp_rd_pick = '0;
+    snp_rd_pick[snp_wb_rd_id_i] = 1'b1;
+    snp_wb_rd_data_o = '0;
+    for (int k = 0; k < WbNum; k++) begin
+      snp_wb_rd_data_o |= data_q[k] & {LineBits{snp_rd_pick[k]}};
+    end
+  end
 
   // assertions
   a_alloc_free :
