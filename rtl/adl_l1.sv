@@ -262,12 +262,6 @@ module adl_l1
   logic            [  DataMacroAddrWidth-1:0]               snp_data_row;
   logic            [             RowBits-1:0]               snp_data_rdata;
 
-  // the drain computes its copy 1 grant itself and reads no line state after D1
-  logic                                                     dr_tag_gnt_unused;
-  adl_line_state_t [              NumWays-1:0]               dr_d2_state_unused;
-  logic                                                     tag_outputs_unused;
-  assign tag_outputs_unused = ^{dr_tag_gnt_unused, dr_d2_state_unused};
-
   // clean copies
   logic                                                     dr_clean_busy;
   logic                                                     dr_clean_valid;
@@ -507,8 +501,6 @@ module adl_l1
       .ld_state_o          (ld_state),
       .dr_d1_state_set_i   (dr_d1_state_set),
       .dr_d1_state_o       (dr_d1_state),
-      .dr_d2_state_set_i   ('0),
-      .dr_d2_state_o       (dr_d2_state_unused),
       .snp_state_set_i     (snp_state_set),
       .snp_state_o         (snp_state),
       .fill_state_set_i    (fill_state_set),
@@ -525,7 +517,6 @@ module adl_l1
       .ld_touch_tx_i       (ld_touch_tx),
       .dr_tag_req_i        (dr_tag_req),
       .dr_tag_set_i        (dr_tag_set),
-      .dr_tag_gnt_o        (dr_tag_gnt_unused),
       .dr_tag_line_i       (dr_tag_line),
       .dr_tag_hit_way_o    (dr_tag_hit_way),
       .dr_write_valid_i    (dr_write_valid),

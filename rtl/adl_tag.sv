@@ -13,8 +13,6 @@ module adl_tag
     output adl_line_state_t [ NumWays-1:0]               ld_state_o,
     input  logic            [SetWidth-1:0]               dr_d1_state_set_i,
     output adl_line_state_t [ NumWays-1:0]               dr_d1_state_o,
-    input  logic            [SetWidth-1:0]               dr_d2_state_set_i,
-    output adl_line_state_t [ NumWays-1:0]               dr_d2_state_o,
     input  logic            [SetWidth-1:0]               snp_state_set_i,
     output adl_line_state_t [ NumWays-1:0]               snp_state_o,
     input  logic            [ FillNum-1:0][SetWidth-1:0] fill_state_set_i,
@@ -36,7 +34,6 @@ module adl_tag
     // drain pipe
     input  logic                     dr_tag_req_i,
     input  logic [     SetWidth-1:0] dr_tag_set_i,
-    output logic                     dr_tag_gnt_o,
     input  logic [LineAddrWidth-1:0] dr_tag_line_i,
     output logic [      NumWays-1:0] dr_tag_hit_way_o,
     input  logic [                1:0] dr_write_valid_i,
@@ -142,7 +139,6 @@ module adl_tag
 
   assign ld_tag_gnt_o = ~fill_wr_gnt;
   assign ld_rd_gnt = ld_tag_req_i & ~fill_wr_gnt;
-  assign dr_tag_gnt_o = dr_gnt;
   assign fill_tag_rd_gnt_o = fill_rd_gnt;
   assign fill_tag_wr_gnt_o = fill_wr_gnt;
 
@@ -477,7 +473,6 @@ module adl_tag
   // crosses into this unit and back in one cycle through the selection alone.
   assign ld_state_o    = state_read(ld_state_set_i, line_state);
   assign dr_d1_state_o = state_read(dr_d1_state_set_i, line_state);
-  assign dr_d2_state_o = state_read(dr_d2_state_set_i, line_state);
   assign snp_state_o   = state_read(snp_state_set_i, line_state);
 
   always_comb begin

@@ -114,7 +114,6 @@ module fv_single_writer_units
 
   logic                                       ld_tag_gnt;
   logic            [      NumWays-1:0]        ld_tag_hit_way;
-  logic                                       dr_tag_gnt;
   logic            [      NumWays-1:0]        dr_tag_hit_way;
   logic                                       snp_tag_req;
   logic            [     SetWidth-1:0]        snp_tag_set;
@@ -224,8 +223,6 @@ module fv_single_writer_units
       .ld_state_o          (ld_state),
       .dr_d1_state_set_i   (dr_d1_state_set),
       .dr_d1_state_o       (dr_d1_state),
-      .dr_d2_state_set_i   ('0),
-      .dr_d2_state_o       (),
       .snp_state_set_i     (snp_state_set),
       .snp_state_o         (snp_state),
       .fill_state_set_i    (fill_state_set),
@@ -242,7 +239,6 @@ module fv_single_writer_units
       .ld_touch_tx_i       (ld_touch_tx),
       .dr_tag_req_i        (dr_tag_req),
       .dr_tag_set_i        (dr_tag_set),
-      .dr_tag_gnt_o        (dr_tag_gnt),
       .dr_tag_line_i       (dr_tag_line),
       .dr_tag_hit_way_o    (dr_tag_hit_way),
       .dr_write_valid_i    (dr_write_valid),

@@ -48,7 +48,6 @@ module fv_tag
 
     input logic [SetWidth-1:0]                                   ld_state_set_i,
     input logic [SetWidth-1:0]                                   dr_d1_state_set_i,
-    input logic [SetWidth-1:0]                                   dr_d2_state_set_i,
     input logic [SetWidth-1:0]                                   snp_state_set_i,
     input logic [AdlBaseCfg.FillBufferEntries-1:0][SetWidth-1:0] fill_state_set_i
 );
@@ -85,7 +84,6 @@ module fv_tag
   adl_line_state_t [NumSets-1:0][NumWays-1:0] line_state;
   adl_line_state_t [NumWays-1:0]              ld_state;
   adl_line_state_t [NumWays-1:0]              dr_d1_state;
-  adl_line_state_t [NumWays-1:0]              dr_d2_state;
   adl_line_state_t [NumWays-1:0]              snp_state;
   adl_line_state_t [FillNum-1:0][NumWays-1:0] fill_state;
   logic            [FillNum-1:0][LruBits-1:0] fill_lru;
@@ -110,8 +108,6 @@ module fv_tag
       .ld_state_o          (ld_state),
       .dr_d1_state_set_i   (dr_d1_state_set_i),
       .dr_d1_state_o       (dr_d1_state),
-      .dr_d2_state_set_i   (dr_d2_state_set_i),
-      .dr_d2_state_o       (dr_d2_state),
       .snp_state_set_i     (snp_state_set_i),
       .snp_state_o         (snp_state),
       .fill_state_set_i    (fill_state_set_i),
@@ -128,7 +124,6 @@ module fv_tag
       .ld_touch_tx_i       (touch_tx_q),
       .dr_tag_req_i        (dr_tag_req_i),
       .dr_tag_set_i        (dr_tag_set_i),
-      .dr_tag_gnt_o        (dr_tag_gnt),
       .dr_tag_line_i       (dr_tag_line_i),
       .dr_tag_hit_way_o    (dr_tag_hit_way),
       .dr_write_valid_i    (dr_write_valid_i),
@@ -474,6 +469,9 @@ module fv_tag
   logic [SetWidth-1:0] ld_read_set_q;
   logic [SetWidth-1:0] copy1_read_set_q;
 
+  // copy 1 order: snoop, fill write, fill read, drain
+  assign dr_tag_gnt = dr_tag_req_i && !snp_tag_req_i && !fill_tag_wr_req_i && !fill_tag_rd_req_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ld_read_q        <= 1'b0;
@@ -568,7 +566,6 @@ module fv_tag
 
   fv_assert p_read_load (.rst_ni(rst_ni), .cond_i(ld_state == line_state[ld_state_set_i]));
   fv_assert p_read_d1 (.rst_ni(rst_ni), .cond_i(dr_d1_state == line_state[dr_d1_state_set_i]));
-  fv_assert p_read_d2 (.rst_ni(rst_ni), .cond_i(dr_d2_state == line_state[dr_d2_state_set_i]));
   fv_assert p_read_snoop (.rst_ni(rst_ni), .cond_i(snp_state == line_state[snp_state_set_i]));
   fv_assert p_read_fill (.rst_ni(rst_ni), .cond_i(&fill_read_ok));
 

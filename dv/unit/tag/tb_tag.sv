@@ -55,7 +55,6 @@ module tb_tag;
     bit        gate;
     set_t      rd_ld_set;
     set_t      rd_d1_set;
-    set_t      rd_d2_set;
     set_t      rd_snp_set;
     logic [FillNum-1:0][SetWidth-1:0] rd_fill_set;
     bit        rd_ld_other;
@@ -74,8 +73,6 @@ module tb_tag;
   adl_line_state_t [NumWays-1:0]               ld_state;
   set_t                                        dr_d1_state_set;
   adl_line_state_t [NumWays-1:0]               dr_d1_state;
-  set_t                                        dr_d2_state_set;
-  adl_line_state_t [NumWays-1:0]               dr_d2_state;
   set_t                                        snp_state_set;
   adl_line_state_t [NumWays-1:0]               snp_state;
   logic            [FillNum-1:0][SetWidth-1:0] fill_state_set;
@@ -92,7 +89,6 @@ module tb_tag;
   logic                                        ld_touch_tx;
   logic                                        dr_tag_req;
   set_t                                        dr_tag_set;
-  logic                                        dr_tag_gnt;
   line_t                                       dr_tag_line;
   logic            [NumWays-1:0]               dr_tag_hit_way;
   logic            [1:0]                       dr_write_valid;
@@ -146,8 +142,6 @@ module tb_tag;
       .ld_state_o          (ld_state),
       .dr_d1_state_set_i   (dr_d1_state_set),
       .dr_d1_state_o       (dr_d1_state),
-      .dr_d2_state_set_i   (dr_d2_state_set),
-      .dr_d2_state_o       (dr_d2_state),
       .snp_state_set_i     (snp_state_set),
       .snp_state_o         (snp_state),
       .fill_state_set_i    (fill_state_set),
@@ -164,7 +158,6 @@ module tb_tag;
       .ld_touch_tx_i       (ld_touch_tx),
       .dr_tag_req_i        (dr_tag_req),
       .dr_tag_set_i        (dr_tag_set),
-      .dr_tag_gnt_o        (dr_tag_gnt),
       .dr_tag_line_i       (dr_tag_line),
       .dr_tag_hit_way_o    (dr_tag_hit_way),
       .dr_write_valid_i    (dr_write_valid),
@@ -381,7 +374,6 @@ module tb_tag;
     gate_en = s.gate;
     ld_state_set = s.rd_ld_set;
     dr_d1_state_set = s.rd_d1_set;
-    dr_d2_state_set = s.rd_d2_set;
     snp_state_set = s.rd_snp_set;
     fill_state_set = s.rd_fill_set;
   endfunction
@@ -461,7 +453,6 @@ module tb_tag;
     if (s.rd_keep) return s;
     s.rd_ld_set  = read_set(s);
     s.rd_d1_set  = read_set(s);
-    s.rd_d2_set  = read_set(s);
     s.rd_snp_set = read_set(s);
     for (int f = 0; f < FillNum; f++) s.rd_fill_set[f] = read_set(s);
     if (m_ld_pending && !s.rd_ld_other) s.rd_ld_set = s.ld_line[SetWidth-1:0];
@@ -493,7 +484,6 @@ module tb_tag;
     count("report+lru_read", report_touch && lru_report);
     check_read("load", s.rd_ld_set, ld_state);
     check_read("d1", s.rd_d1_set, dr_d1_state);
-    check_read("d2", s.rd_d2_set, dr_d2_state);
     check_read("snoop", s.rd_snp_set, snp_state);
     for (int f = 0; f < FillNum; f++) begin
       check_read($sformatf("fill %0d", f), s.rd_fill_set[f], fill_state[f]);
@@ -563,7 +553,6 @@ module tb_tag;
     exp_dr_gnt = s.dr_req && !s.snp_req && !s.fwr && !s.frd;
     exp_ld_gnt = !exp_fill_wr_gnt;
     if (ld_tag_gnt !== exp_ld_gnt) fail("load tag grant");
-    if (s.dr_req && dr_tag_gnt !== exp_dr_gnt) fail("drain tag grant");
     if (s.frd && fill_tag_rd_gnt !== exp_fill_rd_gnt) fail("fill read grant");
     if (s.fwr && fill_tag_wr_gnt !== exp_fill_wr_gnt) fail("fill write grant");
     if (tag_enables !== {s.snp_req || exp_fill_wr_gnt || exp_fill_rd_gnt || exp_dr_gnt,
@@ -883,7 +872,6 @@ module tb_tag;
     s.rd_keep = 1'b1;
     s.rd_ld_set = set;
     s.rd_d1_set = set;
-    s.rd_d2_set = set;
     s.rd_snp_set = set;
     for (int f = 0; f < FillNum; f++) s.rd_fill_set[f] = set;
     return s;
