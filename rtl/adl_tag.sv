@@ -424,6 +424,7 @@ module adl_tag
   end
 
   adl_line_state_t [NumSets-1:0][NumWays-1:0] line_state;
+  adl_line_state_t [NumSets-1:0][NumWays-1:0] line_stored;
   logic            [NumSets-1:0][NumWays-1:0] invalid_with_rw;
   logic            [NumSets-1:0][NumWays-1:0] written_not_m;
 
@@ -433,6 +434,7 @@ module adl_tag
       /*verilator unroll_disable*/
       for (int way = 0; way < NumWays; way++) begin
         line_state[set][way] = '{mesi: mesi_q[set][way], r: r_cur[set][way], w: w_q[set][way]};
+        line_stored[set][way] = '{mesi: mesi_q[set][way], r: r_q[set][way], w: w_q[set][way]};
         invalid_with_rw[set][way] = (mesi_q[set][way] == MesiI) &&
                                     (r_cur[set][way] || w_q[set][way]);
         written_not_m[set][way] = w_q[set][way] && (mesi_q[set][way] != MesiM);
@@ -469,16 +471,38 @@ module adl_tag
     return row;
   endfunction
 
+  // The touch of the previous cycle is applied behind each read port, as
+  // r_cur and lru_cur apply it to the flops. The touch arrives late, and in
+  // front of the selection it would pass the whole and-or tree of every port.
+  function automatic state_row_t touch_state(input logic [SetWidth-1:0] set,
+                                             input state_row_t row);
+    for (int way = 0; way < NumWays; way++) begin
+      row[way].r = row[way].r | (ld_touch_valid_i && ld_touch_set_i == set &&
+                                 touch_ways[way] && touch_r);
+    end
+    return row;
+  endfunction
+
+  function automatic logic [LruBits-1:0] touch_lru(input logic [SetWidth-1:0] set,
+                                                   input logic [LruBits-1:0] lru);
+    if (ld_touch_valid_i && ld_touch_set_i == set) begin
+      return (lru_touch(lru, ld_touch_way_i) & ~touch_keep) | (lru & touch_keep);
+    end
+    return lru;
+  endfunction
+
   // The read sets come straight from flops of the consumers, so a read
   // crosses into this unit and back in one cycle through the selection alone.
-  assign ld_state_o    = state_read(ld_state_set_i, line_state);
-  assign dr_d1_state_o = state_read(dr_d1_state_set_i, line_state);
-  assign snp_state_o   = state_read(snp_state_set_i, line_state);
+  assign ld_state_o    = touch_state(ld_state_set_i, state_read(ld_state_set_i, line_stored));
+  assign dr_d1_state_o = touch_state(dr_d1_state_set_i,
+                                     state_read(dr_d1_state_set_i, line_stored));
+  assign snp_state_o   = touch_state(snp_state_set_i, state_read(snp_state_set_i, line_stored));
 
   always_comb begin
     for (int f = 0; f < FillNum; f++) begin
-      fill_state_o[f] = state_read(fill_state_set_i[f], line_state);
-      fill_lru_o[f]   = lru_read(fill_state_set_i[f], lru_cur);
+      fill_state_o[f] = touch_state(fill_state_set_i[f],
+                                    state_read(fill_state_set_i[f], line_stored));
+      fill_lru_o[f]   = touch_lru(fill_state_set_i[f], lru_read(fill_state_set_i[f], lru_q));
     end
   end
 
