@@ -2,8 +2,8 @@ ADL_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 ADL_BLOCK = adl_tag
 ADL_BLOCK_SHARED = 1
 
-# The state array and its six read ports need about twice the wiring of a
-# block of this size, so the block is spread wider than the others.
+# The state array and its read ports need more wiring than M2 to M5 give at
+# the density of the other blocks, so this block is spread wider.
 export CORE_UTILIZATION = 26
 export PLACE_DENSITY = 0.32
 
