@@ -113,45 +113,58 @@ module adl_data
                   (ld_data_urgent_i || !(|(ld_way_hot & ahead_ways)));
 
   // row buffer hits
+  logic       ld_view_hit;
+  logic [1:0] rd_view_hit;
   logic       ld_rb_hit;
   logic [1:0] rd_rb_hit;
 
-  assign ld_rb_hit = ld_gnt && view_valid && ld_data_row_i == view_row &&
-                     ld_data_way_i == view_way;
+  assign ld_view_hit = view_valid && ld_data_row_i == view_row && ld_data_way_i == view_way;
+  assign ld_rb_hit = ld_gnt && ld_view_hit;
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      rd_rb_hit[p] = rd_gnt[p] && view_valid && dr_data_rd_row_i[p] == view_row &&
-                     dr_data_rd_way_i[p] == view_way;
+      rd_view_hit[p] = view_valid && dr_data_rd_row_i[p] == view_row &&
+                       dr_data_rd_way_i[p] == view_way;
+      rd_rb_hit[p] = rd_gnt[p] && rd_view_hit[p];
     end
   end
 
-  // per-way clients
-  logic [NumWays-1:0] snp_on;
-  logic [NumWays-1:0] fill_on;
-  logic [NumWays-1:0] ld_on;
-  logic [NumWays-1:0] wr_on;
-  logic [NumWays-1:0] rd_on;
-  logic [NumWays-1:0] wr_port;
-  logic [NumWays-1:0] rd_port;
+  // Per-way clients. The grants are taken again way by way, so that a late
+  // drain way only has to pass its own decode and a few gates.
+  logic [NumWays-1:0]      snp_on;
+  logic [NumWays-1:0]      fill_on;
+  logic [NumWays-1:0]      ld_takes;
+  logic [NumWays-1:0]      ld_on;
+  logic [1:0][NumWays-1:0] wr_hot;
+  logic [1:0][NumWays-1:0] rd_hot;
+  logic [1:0]              ld_over_wr;
+  logic [1:0]              ld_over_rd;
+  logic [NumWays-1:0]      wr_on;
+  logic [NumWays-1:0]      rd_on;
+  logic [NumWays-1:0]      wr_port;
 
   always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      wr_hot[p] = dr_data_wr_req_i[p] ? NumWays'(1) << dr_data_wr_way_i[p] : '0;
+      rd_hot[p] = dr_data_rd_req_i[p] ? NumWays'(1) << dr_data_rd_way_i[p] : '0;
+      ld_over_wr[p] = ld_data_urgent_i || !(dr_data_wr_urgent_i[p] || dr_data_pressure_i);
+      ld_over_rd[p] = ld_data_urgent_i || !(dr_data_rd_urgent_i[p] || dr_data_pressure_i);
+    end
     for (int way = 0; way < NumWays; way++) begin
       snp_on[way] = snp_data_req_i && snp_data_way_i == WayWidth'(way);
       fill_on[way] = fill_data_req_i && fill_data_way_i == WayWidth'(way) && !snp_on[way];
-      ld_on[way] = ld_gnt && !ld_rb_hit && ld_data_way_i == WayWidth'(way);
+      ld_takes[way] = ld_way_hot[way] && (ld_data_urgent_i || !ahead_ways[way]);
+      ld_on[way] = ld_takes[way] && !resv_ways[way] && !ld_view_hit;
       wr_on[way] = 1'b0;
       rd_on[way] = 1'b0;
       wr_port[way] = 1'b0;
-      rd_port[way] = 1'b0;
       for (int p = 0; p < 2; p++) begin
-        if (wr_gnt[p] && dr_data_wr_way_i[p] == WayWidth'(way)) begin
+        if (wr_hot[p][way] && !(ld_way_hot[way] && ld_over_wr[p])) begin
           wr_on[way] = 1'b1;
           wr_port[way] = p[0];
         end
-        if (rd_gnt[p] && !rd_rb_hit[p] && dr_data_rd_way_i[p] == WayWidth'(way)) begin
+        if (rd_hot[p][way] && !(ld_way_hot[way] && ld_over_rd[p]) && !rd_view_hit[p]) begin
           rd_on[way] = 1'b1;
-          rd_port[way] = p[0];
         end
       end
     end
@@ -159,30 +172,42 @@ module adl_data
 
   assign fill_data_gnt_o = |fill_on;
 
-  // macros, with the load address selected last because its way arrives late
+  // Macros. The address is only needed with the enable, so a drain row is
+  // chosen by its way alone and the load row wherever the load wins its way.
   logic      [NumWays-1:0] macro_req;
   logic      [NumWays-1:0] macro_we;
   row_addr_t [NumWays-1:0] macro_addr;
   row_data_t [NumWays-1:0] macro_wdata;
 
   for (genvar way = 0; way < NumWays; way++) begin : gen_way
-    row_addr_t other_addr;
+    row_addr_t drain_addr;
+    row_addr_t address;
 
     always_comb begin
-      if (snp_on[way]) begin
-        other_addr = snp_data_row_i;
-      end else if (fill_on[way]) begin
-        other_addr = fill_data_row_i;
-      end else if (wr_on[way]) begin
-        other_addr = dr_data_wr_row_i[wr_port[way]];
+      if (rd_hot[1][way]) begin
+        drain_addr = dr_data_rd_row_i[1];
+      end else if (rd_hot[0][way]) begin
+        drain_addr = dr_data_rd_row_i[0];
+      end else if (wr_hot[1][way]) begin
+        drain_addr = dr_data_wr_row_i[1];
       end else begin
-        other_addr = dr_data_rd_row_i[rd_port[way]];
+        drain_addr = dr_data_wr_row_i[0];
+      end
+      if (snp_on[way]) begin
+        address = snp_data_row_i;
+      end else if (fill_on[way]) begin
+        address = fill_data_row_i;
+      end else if (ld_takes[way]) begin
+        address = ld_data_row_i;
+      end else begin
+        address = drain_addr;
       end
     end
 
+    assign macro_addr[way] = address;
+
     assign macro_req[way] = snp_on[way] | fill_on[way] | ld_on[way] | wr_on[way] | rd_on[way];
     assign macro_we[way] = fill_on[way] ? fill_data_we_i : wr_on[way];
-    assign macro_addr[way] = ld_on[way] ? ld_data_row_i : other_addr;
     assign macro_wdata[way] = fill_on[way] ? fill_data_wdata_i : dr_data_wdata_i[wr_port[way]];
 
     adl_sram_1rw #(

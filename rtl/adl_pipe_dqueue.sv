@@ -135,10 +135,11 @@ module adl_pipe_dqueue
   end
 
   // Candidates come from flops and the reservations only. Writes are taken
-  // first, oldest first, then reads on the ways still unused. Each pick is the
-  // oldest slot left after the ways of the picks before it, so the four picks
-  // are a short chain of parallel age compares. The abort is applied after the
-  // choice, because it cancels every slot anyway.
+  // first, oldest first, then reads on the ways still unused. The second pick
+  // of each kind is taken from the candidates directly rather than after the
+  // first, because the line events arrive late and the read way goes on to
+  // the data macro addresses. The abort is applied after the choice, because
+  // it cancels every slot anyway.
   function automatic logic [Slots-1:0] oldest(input logic [Slots-1:0] candidates,
                                               input logic [Slots-1:0] valid,
                                               input logic [Slots-1:0][Slots-1:0] older);
@@ -149,6 +150,33 @@ module adl_pipe_dqueue
           oldest[s] = 1'b0;
         end
       end
+    end
+  endfunction
+
+  // the older candidates all share one way, and the slot is on another
+  function automatic logic [Slots-1:0] next_oldest(input logic [Slots-1:0] candidates,
+                                                   input logic [Slots-1:0] valid,
+                                                   input logic [Slots-1:0][Slots-1:0] older,
+                                                   input logic [Slots-1:0][Slots-1:0] same_way);
+    for (int s = 0; s < Slots; s++) begin
+      logic ahead;
+      logic clash;
+      ahead = 1'b0;
+      clash = 1'b0;
+      for (int t = 0; t < Slots; t++) begin
+        if (candidates[t] && valid[t] && older[t][s]) begin
+          ahead = 1'b1;
+          if (same_way[t][s]) begin
+            clash = 1'b1;
+          end
+          for (int u = 0; u < Slots; u++) begin
+            if (candidates[u] && valid[u] && older[u][s] && !same_way[t][u]) begin
+              clash = 1'b1;
+            end
+          end
+        end
+      end
+      next_oldest[s] = candidates[s] && ahead && !clash;
     end
   endfunction
 
@@ -170,27 +198,32 @@ module adl_pipe_dqueue
     end
   endfunction
 
+  logic [Slots-1:0][Slots-1:0] same_way;
   logic [1:0][Slots-1:0] wr_pick;
   logic [1:0][Slots-1:0] rd_pick;
   logic [Slots-1:0] wr_open;
   logic [Slots-1:0] wr_first;
-  logic [Slots-1:0] wr_second;
   logic [Slots-1:0] wr_last;
   logic [Slots-1:0] rd_open;
   logic [Slots-1:0] rd_first;
-  logic [Slots-1:0] rd_second;
   logic [Slots-1:0] rd_last;
   logic [NumWays-1:0] write_ways;
 
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      for (int t = 0; t < Slots; t++) begin
+        same_way[s][t] = way_q[s] == way_q[t];
+      end
+    end
+  end
+
   assign wr_open = off_ways(wr_ready, resv_ways, way_hot);
   assign wr_first = oldest(wr_open, valid_q, older_q);
-  assign wr_second = off_ways(wr_open & ~wr_first, ways_of(wr_first, way_hot), way_hot);
-  assign wr_last = oldest(wr_second, valid_q, older_q);
+  assign wr_last = next_oldest(wr_open, valid_q, older_q, same_way);
   assign write_ways = ways_of(wr_first | wr_last, way_hot);
   assign rd_open = off_ways(rd_ready, resv_ways | write_ways, way_hot);
   assign rd_first = oldest(rd_open, valid_q, older_q);
-  assign rd_second = off_ways(rd_open & ~rd_first, ways_of(rd_first, way_hot), way_hot);
-  assign rd_last = oldest(rd_second, valid_q, older_q);
+  assign rd_last = next_oldest(rd_open, valid_q, older_q, same_way);
   assign wr_pick = {wr_last, wr_first};
   assign rd_pick = {rd_last, rd_first};
 
