@@ -157,7 +157,7 @@ module adl_pipe_dqueue
   function automatic logic [Slots-1:0] next_oldest(input logic [Slots-1:0] candidates,
                                                    input logic [Slots-1:0] valid,
                                                    input logic [Slots-1:0][Slots-1:0] older,
-                                                   input logic [Slots-1:0][Slots-1:0] same_way);
+                                                   input logic [Slots-1:0][Slots-1:0] one_way);
     for (int s = 0; s < Slots; s++) begin
       logic ahead;
       logic clash;
@@ -166,11 +166,11 @@ module adl_pipe_dqueue
       for (int t = 0; t < Slots; t++) begin
         if (candidates[t] && valid[t] && older[t][s]) begin
           ahead = 1'b1;
-          if (same_way[t][s]) begin
+          if (one_way[t][s]) begin
             clash = 1'b1;
           end
           for (int u = 0; u < Slots; u++) begin
-            if (candidates[u] && valid[u] && older[u][s] && !same_way[t][u]) begin
+            if (candidates[u] && valid[u] && older[u][s] && !one_way[t][u]) begin
               clash = 1'b1;
             end
           end
