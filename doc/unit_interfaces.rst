@@ -120,8 +120,7 @@ Drain pipe and tag copy 1
      - snoop and miss to pipe
      - the drain computes its copy 1 grant from these requests by the rule
        of ``adl_tag``: snoop lookup, then fill tag write, then fill tag read,
-       then drain lookup. ``adl_tag`` still drives ``dr_tag_gnt``, and
-       ``adl_l1`` leaves it unconnected.
+       then drain lookup. ``adl_tag`` has no drain grant output.
    * - ``dr_tag_line``
      - pipe to tag
      - line address of the drain in D1
@@ -142,9 +141,8 @@ Drain pipe and tag copy 1
      - line state of the set of the entry in D1. The set is registered when
        the entry enters D1.
 
-``adl_tag`` keeps its ``dr_d2_state_set`` port. ``adl_l1`` ties its set to
-zero and leaves its state unconnected, because no stage after D1 reads the
-state flops.
+No stage after D1 reads the state flops, so ``adl_tag`` has no read port
+for D2.
 
 Drain queue
 -----------

@@ -337,8 +337,6 @@ values.
   first, not oldest first.
 - The load replay bound of 5 cycles holds under drain pressure only. Snoop
   and fill traffic on the load's way is outside it.
-- `adl_tag` keeps its drain copy 1 grant and D2 state ports, which no unit
-  uses since the drain computes its own grant and the queue reads no state.
 - Mutant m85 sets a flag that feeds only an assertion of `adl_pipe_dqueue`,
   and m88 is killed by the one-client-per-macro assertion of `adl_data`
   rather than by the testbench's model.
