@@ -367,6 +367,24 @@ ORFS_TOP = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk ADL_ROOT=$(CURDIR) ADL_BUILD=$(1) ADL_LAYOUT=1 \
   WORK_HOME=$(CURDIR)/build/pnr FLOW_VARIANT=$(1) NUM_CORES=$(NUM_CORES)
 
+synth:
+	@command -v openroad > /dev/null || { echo "synth: openroad not found on PATH"; exit 1; }
+	@mkdir -p build/syn
+	@[ -f $(FLOW_HOME)/Makefile ] || { echo "synth: no flow in FLOW_HOME=$(FLOW_HOME)"; exit 1; }
+	@$(foreach build,$(BUILDS),\
+	echo "synth: $(build) build"; \
+	$(call ORFS,$(build),syn) synth > build/syn/$(build).log 2>&1 \
+	  || { tail -30 build/syn/$(build).log; echo "synth: $(build) build FAILED"; exit 1; }; \
+	$(call check_period,$(build),syn,synth); \
+	$(call ORFS,$(build),syn) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=adl_timing \
+	  ADL_STAGE=synth ADL_TIMING_REPORT=$(CURDIR)/build/syn/$(build)/timing.rpt \
+	  >> build/syn/$(build).log 2>&1 \
+	  || { tail -30 build/syn/$(build).log; echo "synth: timing of the $(build) build FAILED"; exit 1; };)
+	@status=0; \
+	$(MAKE) --no-print-directory budgets || status=1; \
+	python3 syn/report.py $(foreach build,$(BUILDS),build/syn/$(build)/timing.rpt) || status=1; \
+	exit $$status
+
 # Units are kept apart in a second, hierarchical synthesis of each build, which
 # gives the cells and flops per unit, the worst path of every crossing between
 # hardened blocks and the port budgets of the blocks.
