@@ -283,10 +283,24 @@ module adl_snoop
   // The pending flag reads only the state flops and the signature. A match
   // with a load or drain in the pipe is left out, because that access holds
   // the commit back by itself, and because the drain match would close a loop
-  // through the drain's write grant, victim choice and tx_commit.
-  assign s1_conflict_held = s1_valid_q &&
-                            ((s1_hit && (s1_state.w || (s1_inval && s1_state.r))) ||
-                             (s1_inval && s1_sig_raw));
+  // through the drain's write grant, victim choice and tx_commit. The flag
+  // leaves for adl_txc in the cycle in which the line state arrives, so the
+  // state bits of each way enter last, after the hit way and the op.
+  logic [NumWays-1:0] s1_hit_valid;
+  logic [NumWays-1:0] s1_hit_inval;
+  logic [NumWays-1:0] s1_held_way;
+
+  assign s1_hit_valid = s1_valid_q ? snp_tag_hit_way_i : '0;
+  assign s1_hit_inval = s1_inval ? s1_hit_valid : '0;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      s1_held_way[w] = (s1_hit_valid[w] && snp_state_i[w].w) ||
+                       (s1_hit_inval[w] && snp_state_i[w].r);
+    end
+  end
+
+  assign s1_conflict_held = |s1_held_way || (s1_valid_q && s1_inval && s1_sig_raw);
 
   // From the first commit cycle on the transaction is ordered ahead of this
   // snoop, so the sets and the signature count as clear until they clear.
@@ -673,13 +687,16 @@ module adl_snoop
     end
   end
 
-  // data buffer, written by row from the array or whole from a write-back entry
+  // Data buffer, written by row from the array or whole from a write-back
+  // entry. The entry being read from a write-back entry takes the line in
+  // every cycle until the read is ready, so the late ready does not reach the
+  // write enables of a whole line. The entry counts as full only from then.
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < Entries; e++) begin
       if (ret_valid_q && ret_entry_q == entry_idx_t'(e)) begin
         data_buf_q[e][ret_row_q] <= snp_data_rdata_i;
       end
-      if (wb_take && wb_pick[e]) begin
+      if (wb_pick[e]) begin
         data_buf_q[e] <= snp_wb_rd_data_i;
       end
     end
