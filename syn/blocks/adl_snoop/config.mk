@@ -6,8 +6,8 @@ ADL_BLOCK_SHARED = 0
 export CORE_UTILIZATION = 22
 
 # Ports are left unbuffered, because several outputs follow an input through
-# a few gates in the same cycle and a port buffer on each side costs about
-# 55 ps of a budget of 40 to 130 ps.
+# a few gates in the same cycle, and a port buffer on each side costs about
+# 55 ps, more than some of these paths have in their budgets.
 export DONT_BUFFER_PORTS = 1
 export IO_CONSTRAINTS = $(ADL_SYN_DIR)/blocks/adl_snoop/io.tcl
 

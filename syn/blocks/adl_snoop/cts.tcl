@@ -2,9 +2,9 @@
 # the cycle, and their budgets assume an insertion delay of 80 ps, while the
 # full tree of this block takes over 200 ps. Each such flop is clocked from
 # the buffer two levels above its leaf buffer, on its own branch, which cuts
-# its insertion delay by two buffer stages. Their inputs keep more than
-# 150 ps of setup slack at the earlier edge, and hold is repaired by the
-# later stages of the flow.
+# its insertion delay by two buffer stages. Their inputs have setup slack
+# to spare at the earlier edge, and hold is repaired by the later stages of
+# the flow.
 set early_ports {snp_resv_ways_o snp_s2_valid_o snp_s2_set_o snp_s2_way_o}
 
 proc clock_driver { net } {
