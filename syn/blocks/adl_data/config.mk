@@ -4,13 +4,18 @@ ADL_BLOCK_SHARED = 1
 
 # the eight macros are placed by hand, in two rows with the logic between
 # them and a channel for the pins of each facing pair
-export DIE_AREA = 0 0 125.064 219.24
-export CORE_AREA = 1.08 1.08 123.984 218.16
+export DIE_AREA = 0 0 125.064 238.41
+export CORE_AREA = 1.08 1.08 123.984 237.33
 export MACRO_PLACEMENT_TCL = $(ADL_SYN_DIR)/blocks/adl_data/macros.tcl
+export IO_CONSTRAINTS = $(ADL_SYN_DIR)/blocks/adl_data/io.tcl
 
-# ports on the left and right edges only beside the band, because the macros
-# close the edges above and below it
-export PLACE_PINS_ARGS = -exclude left:0-87 -exclude left:132-220 \
-  -exclude right:0-87 -exclude right:132-220
+# Ports go on the left and right edges only beside the band, because the
+# macros close these edges above and below it. On the top and bottom edges
+# they stay clear of the channels, which are full of macro pin wiring, and
+# reach the band over the macros on M5.
+export PLACE_PINS_ARGS = -exclude left:0-87 -exclude left:151-239 \
+  -exclude right:0-87 -exclude right:151-239 \
+  -exclude top:17-46 -exclude top:79-108 \
+  -exclude bottom:17-46 -exclude bottom:79-108
 
 include $(ADL_SYN_DIR)/blocks/block.mk
