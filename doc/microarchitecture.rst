@@ -934,8 +934,7 @@ known limits of the present RTL.
    * - Copy 1 and copy 0 grants (``fill_tag_rd_gnt``, ``fill_tag_wr_gnt``,
        ``ld_tag_gnt``, and the drain's copy 1 grant, which ``adl_pipe``
        computes from ``snp_tag_req`` and the fill requests)
-     - They follow the snoop lookup, which is ``snp_valid_i`` through
-       ``adl_snoop``.
+     - They follow the snoop lookup, which is ``snp_valid_i``.
    * - ``conflict_pending`` through ``adl_txc`` to ``tx_commit`` and
        ``victim_hold``
      - It follows the S1 tag compare.

@@ -317,8 +317,10 @@ Snoop pipe and tags
      - direction
      - meaning
    * - ``snp_tag_req``, ``snp_tag_set``
-     - snoop to tag
-     - S0 read of tag copy 1, never refused
+     - ``adl_l1`` to tag
+     - S0 read of tag copy 1, never refused. ``adl_l1`` drives it from
+       ``snp_valid_i`` and the set of ``snp_i.addr``, so the lookup does not
+       pass through ``adl_snoop``.
    * - ``snp_tag_line``, ``snp_tag_hit_way``
      - both
      - S1 compare, qualified by a valid state in ``snp_state`` and meaningful

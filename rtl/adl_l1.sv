@@ -696,6 +696,10 @@ module adl_l1
       .mshr_busy_o         (mshr_busy)
   );
 
+  // the tag lookup of a snoop is read straight from the port in S0
+  assign snp_tag_req = snp_valid_i;
+  assign snp_tag_set = line_set(snp_i.addr);
+
   adl_snoop #(
       .Cfg      (Cfg),
       .fab_snp_t(fab_snp_t),
@@ -713,8 +717,6 @@ module adl_l1
       .rsp_credit_i      (rsp_credit_i),
       .snp_state_set_o   (snp_state_set),
       .snp_state_i       (snp_state),
-      .snp_tag_req_o     (snp_tag_req),
-      .snp_tag_set_o     (snp_tag_set),
       .snp_tag_line_o    (snp_tag_line),
       .snp_tag_hit_way_i (snp_tag_hit_way),
       .snp_update_valid_o(snp_update_valid),

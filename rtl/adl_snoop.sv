@@ -28,8 +28,6 @@ module adl_snoop
     // line state of the s1 set and tag copy 1
     output logic            [     SetWidth-1:0] snp_state_set_o,
     input  adl_line_state_t [      NumWays-1:0] snp_state_i,
-    output logic                                snp_tag_req_o,
-    output logic            [     SetWidth-1:0] snp_tag_set_o,
     output logic            [LineAddrWidth-1:0] snp_tag_line_o,
     input  logic            [      NumWays-1:0] snp_tag_hit_way_i,
     output logic                                snp_update_valid_o,
@@ -171,8 +169,6 @@ module adl_snoop
   end
 
   assign alloc_entry   = entry_index(alloc_mask);
-  assign snp_tag_req_o = snp_valid_i;
-  assign snp_tag_set_o = line_set(snp_i.addr);
 
   // s1 registers
   logic                            s1_valid_q;

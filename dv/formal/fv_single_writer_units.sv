@@ -376,6 +376,9 @@ module fv_single_writer_units
       .mshr_busy_o         (mshr_busy)
   );
 
+  assign snp_tag_req = snp_valid_i;
+  assign snp_tag_set = line_set(snp_i.addr);
+
   adl_snoop #(
       .Cfg(Cfg)
   ) u_snoop (
@@ -390,8 +393,6 @@ module fv_single_writer_units
       .rsp_credit_i      (rsp_credit_i),
       .snp_state_set_o   (snp_state_set),
       .snp_state_i       (snp_state),
-      .snp_tag_req_o     (snp_tag_req),
-      .snp_tag_set_o     (snp_tag_set),
       .snp_tag_line_o    (snp_tag_line),
       .snp_tag_hit_way_i (snp_tag_hit_way),
       .snp_update_valid_o(snp_update_valid),

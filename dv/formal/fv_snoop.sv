@@ -92,6 +92,9 @@ module fv_snoop
 
   assign snp_state = line_state_i[snp_state_set];
 
+  assign snp_tag_req = snp_valid_i;
+  assign snp_tag_set = line_set(snp_i.addr);
+
   adl_snoop #(
       .Cfg(Cfg)
   ) u_dut (
@@ -106,8 +109,6 @@ module fv_snoop
       .rsp_credit_i      (rsp_credit_i),
       .snp_state_set_o   (snp_state_set),
       .snp_state_i       (snp_state),
-      .snp_tag_req_o     (snp_tag_req),
-      .snp_tag_set_o     (snp_tag_set),
       .snp_tag_line_o    (snp_tag_line),
       .snp_tag_hit_way_i (snp_tag_hit_way_i),
       .snp_update_valid_o(snp_update_valid),

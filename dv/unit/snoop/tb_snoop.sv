@@ -92,6 +92,10 @@ module tb_snoop;
   line_t                                                 conflict_line;
   logic                                                  conflict_pending;
 
+  // the block reads the tag of a snoop from the port, as adl_l1 does
+  assign snp_tag_req = snp_valid;
+  assign snp_tag_set = line_set(snp.addr);
+
   adl_snoop #(
       .Cfg(Cfg)
   ) dut (
@@ -106,8 +110,6 @@ module tb_snoop;
       .rsp_credit_i      (rsp_credit),
       .snp_state_set_o   (snp_state_set),
       .snp_state_i       (snp_state),
-      .snp_tag_req_o     (snp_tag_req),
-      .snp_tag_set_o     (snp_tag_set),
       .snp_tag_line_o    (snp_tag_line),
       .snp_tag_hit_way_i (snp_tag_hit_way),
       .snp_update_valid_o(snp_update_valid),
@@ -479,7 +481,6 @@ module tb_snoop;
     // acceptance
     if (snp_valid) begin
       int id = int'(snp.id);
-      if (!snp_tag_req || snp_tag_set != line_set(snp.addr)) fail("s0 tag read missing");
       sb_busy[id]     = 1'b1;
       sb_line[id]     = snp.addr;
       sb_op[id]       = snp.op;
