@@ -18,4 +18,8 @@ export PLACE_PINS_ARGS = -exclude left:0-87 -exclude left:151-239 \
   -exclude top:17-46 -exclude top:79-108 \
   -exclude bottom:17-46 -exclude bottom:79-108
 
+# Ports are not buffered, as in the other blocks whose port paths pass a
+# few gates. The resizer still buffers a port whose wire needs it.
+export DONT_BUFFER_PORTS = 1
+
 include $(ADL_SYN_DIR)/blocks/block.mk
