@@ -437,7 +437,7 @@ pnr-tops: $(addprefix build/pnr/reports/,$(addsuffix .rpt,$(PNR_TOPS)))
 define pnr_block
 build/pnr/reports/$(1)-$(2).rpt:
 	@echo "pnr: block $(1), $(2) (log: build/pnr/reports/$(1)-$(2).log)"
-	@rm -f $$@
+	@mkdir -p build/pnr/reports; rm -f $$@
 	@$$(call ORFS_BLOCK,$(1),$(if $(filter shared,$(2)),base,$(2)),$(2)) generate_abstract \
 	  > build/pnr/reports/$(1)-$(2).log 2>&1 \
 	  || { tail -30 build/pnr/reports/$(1)-$(2).log; echo "pnr: block $(1), $(2) FAILED"; exit 1; }
@@ -454,7 +454,7 @@ $(foreach layout,$(PNR_BLOCKS),$(eval $(call pnr_block,$(word 1,$(subst -, ,$(la
 define pnr_top
 build/pnr/reports/$(TOP)-$(1).rpt:
 	@echo "pnr: top $(TOP), $(1) build (log: build/pnr/reports/$(TOP)-$(1).log)"
-	@rm -f $$@
+	@mkdir -p build/pnr/reports; rm -f $$@
 	@for layout in $(filter-out $(TOP)-$(1),$(call build_layouts,$(1))); do \
 	  [ -f build/pnr/reports/$$$$layout.rpt ] || { echo "pnr: top of the $(1) build not run, block $$$$layout has no layout"; exit 1; }; \
 	done
