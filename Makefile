@@ -356,8 +356,11 @@ PNR_BLOCKS := $(foreach block,$(ADL_SHARED_BLOCKS),$(block)-shared) \
 PNR_TOPS := $(foreach build,$(BUILDS),$(TOP)-$(build))
 build_layouts = $(foreach block,$(call build_blocks,$(1)),$(block)-$(call block_variant,$(block),$(1))) $(TOP)-$(1)
 
-# layouts run PNR_JOBS at a time, each on NUM_CORES cores
-PNR_JOBS ?= $(shell n=$$(( $(NPROC) / $(NUM_CORES) )); echo $$(( n > 0 ? n : 1 )))
+# Layouts run PNR_JOBS at a time, each on NUM_CORES cores. Detailed routing
+# of the larger blocks takes 8 to over 15 GB, so a job is given 12 GB.
+PNR_MEMORY_GB := $(shell awk '/^MemTotal:/ { print int($$2 / 1048576) }' /proc/meminfo 2> /dev/null)
+PNR_JOBS ?= $(shell n=$$(( $(NPROC) / $(NUM_CORES) )); m=$$(( $(or $(PNR_MEMORY_GB),12) / 12 )); \
+  [ $$m -lt $$n ] && n=$$m; echo $$(( n > 0 ? n : 1 )))
 
 ORFS_BLOCK = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/blocks/$(1)/config.mk ADL_ROOT=$(CURDIR) ADL_BUILD=$(2) \
