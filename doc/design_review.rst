@@ -141,8 +141,8 @@ the unit testbenches (``tb_<unit>``) whose checks cover the case. It says
      - Synthesis runs early. Layout runs at full size if the machine allows,
        otherwise on a reduced configuration from the same configuration
        struct and constraints, named in the README.
-     - ``make synth`` (127,108 and 139,148 cells), ``make pnr`` (not
-       run yet)
+     - ``make synth`` (133,144 and 145,319 cells), ``make pnr`` (blocks
+       only, see the README)
 
 The target of DR10 counts every SRAM macro enable, tags included. A tag-first
 hit needs one tag enable and one data enable by construction, so the row
@@ -310,22 +310,20 @@ A code review of the complete block, both builds, found the cases below.
        and the victim choice, the victim invalidation and the fill tag write
        leave their units from flops, and so does the load's pseudo-LRU
        touch, which ``adl_tag`` folds into its state a cycle after the read.
-       Unit by unit adl-base meets 2,500 ps with +264.7 ps and adl-sig with
-       +229.1 ps, and 3 and 4 crossings keep less than 300 ps, on paths from
-       the fill engine and the snoop's flops through the queue's choice to
-       the drain reads of ``adl_data`` and the enable counters of
-       ``adl_regs``. ``adl_tag`` is 39,234 cells in adl-base. The short
-       crossings are listed as a known issue.
+       The drain queue takes its second picks from the candidates directly,
+       and ``adl_data`` computes each macro's enable and address from the
+       decoded ways, so the drain reads no longer follow the first pick.
+       Unit by unit adl-base meets 2,500 ps with +455.7 ps and adl-sig with
+       +432.1 ps, and every crossing keeps at least that. ``adl_tag`` is
+       36,465 cells in adl-base. After layout only ``adl_sig`` meets the
+       clock, and the two-boundary paths leave the blocks they cross no time
+       for wire, which is a known issue.
      - built, target missed
-     - ``make synth`` (crossing table). ``adl_sig``, ``adl_miss_fill``,
-       ``adl_miss_wb`` and ``adl_snoop`` as blocks routed with no DRC
-       violation (the last three on the RTL before the queue), and
-       ``adl_pipe`` on the present RTL with setup violated. ``adl_tag``
-       finished global routing at 40% utilization on the RTL before the
-       set-indexed ports. On the present RTL its global routing does not
-       converge: at 30% utilization, with placement density 0.50 or 0.35,
-       about 8,100 tracks of overflow remain on M2 to M5, mostly
-       horizontal, after 15 iterations (block step of ``make pnr``).
+     - ``make synth`` (crossing table), ``make pnr`` (block step).
+       ``adl_tag`` at 26% utilization, with its macros at one edge facing
+       the logic, finishes global routing with no overflow, and ``adl_data``
+       with hand-placed macros passes power-grid insertion and global
+       routing. ``adl_sig`` routed with no DRC violation and met timing.
    * - 4
      - Every MSHR is busy, and both fill buffers hold installed E fills
        whose COMP_ACK waits for the stores bound to them. An older store of

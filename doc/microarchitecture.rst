@@ -717,7 +717,9 @@ once and used by both builds. The glue of ``adl_miss``, ``adl_miss_mshr``,
 ``adl_miss_wait``, ``adl_miss_fabric``, ``adl_txc``, ``adl_regs``, the reset
 synchronizer and the clock gate stay in the top. ``adl_miss`` as a whole is
 above the 40,000 cells a block may have, so its fill and write-back units are
-hardened instead.
+hardened instead. ``make pnr`` lays out every block of both builds, several
+at a time (``PNR_JOBS``, each on ``NUM_CORES`` cores), and then the top of
+each build.
 
 .. list-table:: Hardened blocks
    :header-rows: 1
@@ -731,56 +733,85 @@ hardened instead.
    * - ``adl_tag``
      - ``u_tag``
      - both, shared
-     - 50,381
-     - 2,765
+     - 36,465
+     - 2,793
    * - ``adl_pipe``
      - ``u_pipe``
      - both, shared
-     - 18,886
-     - 2,409
+     - 26,292
+     - 3,078
    * - ``adl_data``
      - ``u_data``
      - both, shared
-     - 14,570
-     - 294
+     - 18,760
+     - 298
    * - ``adl_miss_wb``
      - ``u_miss.u_wb``
      - both, shared
-     - 12,491
-     - 2,264
+     - 12,519
+     - 2,259
    * - ``adl_miss_fill``
      - ``u_miss.u_fill``
      - one per build
-     - 8,636
-     - 1,092
+     - 9,532
+     - 1,365
    * - ``adl_snoop``
      - ``u_snoop``
      - one per build
-     - 14,317
-     - 2,294
+     - 14,823
+     - 2,310
    * - ``adl_sig``
      - ``gen_sig.u_sig``
      - adl-sig only
-     - 11,853
+     - 11,910
      - 2,052
 
 Cells and flops are those of the hierarchical synthesis of ``make synth``,
 with the SRAM macros left out, for adl-base and for ``adl_sig`` from
-adl-sig. The top keeps 26,124 cells in adl-base. Synthesis of units apart
+adl-sig. The top keeps 25,986 cells in adl-base. Synthesis of units apart
 gives about 10% more cells than synthesis of the whole design, because logic
-is no longer merged across unit ports, and it misses the clock before layout
-by 705.6 ps in adl-base and 598.4 ps in adl-sig at the slow corner, where
-the whole design meets it. The ``adl_tag`` row was measured with a
-multiplexer tree behind each set-indexed state read (four read ports of one
-set and one per fill buffer) and a selection of its own for each hit
-compare, which put the block above the 40,000 cells it should have. The
-reads sit inside the unit because the whole array leaving it congested its
-routing. The reads are now and-or selections shared with the compares, and
-``make synth`` has not been run on that RTL.
+is no longer merged across unit ports.
 
 Blocks route on M2 to M5, and their M5 power stripes are their supply pins.
 The top routes on M2 to M7 around and across the blocks, and its M6 stripes
-land on the blocks' M5 stripes.
+land on the blocks' M5 stripes. Each block sets its own floorplan.
+
+.. list-table:: Block floorplans
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Block
+     - Floorplan
+   * - ``adl_tag``
+     - 26% utilization and placement density 0.32. The two tag macros sit
+       at the left edge, one above the other, with their pin edges facing the
+       logic, and no port is placed on that edge. With the flow's macro
+       placer the pin edges faced each other across a narrow channel, and
+       ports placed behind the macros could not cross them on M2 to M5.
+   * - ``adl_data``
+     - A fixed core with the eight data macros in two rows of four around a
+       band of logic. Each facing pair shares a pin channel, ways 0 to 3 face
+       the left channel and ways 4 to 7 the right one, as the read selection
+       groups them, and the clock, address and enable pins face the band.
+       Control ports enter the band from the left edge.
+   * - ``adl_pipe``
+     - 30% utilization, the clock pin mid-edge near the root of its tree.
+   * - ``adl_snoop``
+     - 22% utilization, the clock pin mid-edge. After clock tree synthesis
+       the flops of the early outputs (``snp_resv_ways``, ``snp_s2_*``) are
+       clocked from two buffer levels above their leaf buffers, because
+       their budgets assume a shorter insertion delay than the full tree.
+   * - ``adl_miss_fill``, ``adl_miss_wb``
+     - 25% and 31% utilization, which give the die edge their port pins
+       need, and a clock tree of one buffer size.
+   * - ``adl_sig``
+     - 45% utilization.
+
+Ports of ``adl_tag``, ``adl_data``, ``adl_pipe``, ``adl_snoop`` and
+``adl_miss_fill`` are not buffered, and ``adl_miss_wb`` buffers its inputs
+only. Many port pairs of these blocks are joined by a few gates in the same
+cycle, and a buffer at each port costs about 55 ps of the time their
+budgets leave.
 
 Port budgets
 ------------
@@ -825,18 +856,16 @@ edge, on the driving and the receiving side of each crossing.
      - Receiver
    * - ``adl_tag`` to ``adl_pipe``
      - ``ld_tag_hit_way``
-     - 680 ps
-     - 717 ps
+     - 989 ps
+     - 1,077 ps
    * - ``adl_pipe`` to ``adl_data``
      - ``ld_data_req``
-     - 1,705 ps
-     - 1,749 ps
+     - 1,532 ps
+     - 1,548 ps
 
-The figures were derived by ``make synth`` when ``adl_data`` still returned
-the load grant (2,393 ps at the driver, 2,474 ps at the receiver), before the
-load in C0 read copy 0 whatever C1 does and before the enable counters of
-``adl_regs`` counted registered pulses. The grant is now computed on both
-sides, and no synthesis has been run since.
+The figures are the port budgets that ``make synth`` derives for the blocks
+shared by both builds: the time by which the driving block must present the
+signal and the time at which the receiving block may assume it.
 
 Crossings
 ---------

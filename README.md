@@ -98,7 +98,7 @@ described in the verification plan, section Running the tests.
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
 | `make model` | Rumur models of the fabric protocol, transactions and pipelines (outside CI) |
 | `make synth` | synthesis and timing of both builds at both corners, with cells and flops per unit |
-| `make pnr` | layout of a build as hardened blocks and a top (outside CI, see below) |
+| `make pnr` | layout of both builds as hardened blocks and a top each (outside CI, see below) |
 | `make gls` | gate-level run of both netlists, Icarus from unknown state and four top-level tests under Verilator (outside CI, needs `make synth`) |
 
 CI (`.ci/run`) runs `make lint`, `make elab`, `make test COVERAGE=1`,
@@ -162,40 +162,43 @@ excluded with their reasons.
 | Gated R/W and signature clock off, non-transactional cycles | at least 95% | 97.6% | `make test` |
 | Signature false positives, 1,000 snoops to unread lines after 208 R-line evictions | reported | 1.6% (estimate 1.24%) | `make test` |
 | Lines and branches covered, each build | at least 90% | 98.9% and 99.1% (adl-base), 99.1% and 99.3% (adl-sig) | `make coverage` |
-| Clock, both builds, before placement | 400 MHz | met by the whole design and unit by unit (+264.7 ps adl-base, +229.1 ps adl-sig), with 3 and 4 crossings short of their 300 ps budget, see below | `make synth` |
-| Clock, both builds, after layout | 400 MHz | not met, no top laid out; four adl-base blocks routed, see the known issues | `make pnr` |
+| Clock, both builds, before placement | 400 MHz | met by the whole design and unit by unit (+455.7 ps adl-base, +432.1 ps adl-sig), every crossing at +432.1 ps or more | `make synth` |
+| Clock, both builds, after layout | 400 MHz | not met: `adl_sig` meets it, the other blocks miss setup, no top laid out, see the known issues | `make pnr` |
 
-Synthesis (`make synth NUM_CORES=2`, before placement, data pins only, ideal
+Synthesis (`make synth NUM_CORES=3`, before placement, data pins only, ideal
 clock), run on the RTL as it stands. The flow reads the 2,500 ps period from the SDC. The same run checks that no
 output port is reached from an input port through logic alone (no path
 found in either build).
 
 | Build | Cells | Flops | Macros | Setup WNS, slow corner | Hold WNS, slow corner | Setup WNS, fast corner | Hold WNS, fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| adl-base | 130,311 | 14,877 | 10 | +219.4 ps | +35.3 ps | +1335.6 ps | +14.5 ps |
-| adl-sig | 143,793 | 16,931 | 10 | +391.7 ps | +35.3 ps | +1341.4 ps | +18.5 ps |
+| adl-base | 133,144 | 14,877 | 10 | +876.0 ps | +35.3 ps | +1502.9 ps | +19.4 ps |
+| adl-sig | 145,319 | 16,931 | 10 | +821.9 ps | +35.3 ps | +1497.7 ps | +6.4 ps |
 
 `make synth` also synthesizes the design unit by unit, prints cells and
 flops per unit, times the units together at the slow corner and prints the
 worst setup and hold path of every crossing between blocks, with the units
 each path runs through. It fails when a crossing keeps less than 300 ps of
 setup slack or any path misses the clock (Microarchitecture, section Port
-budgets). Unit by unit adl-base meets 400 MHz with +264.7 ps and adl-sig
-with +229.1 ps, and 3 of the crossings in adl-base and 4 in adl-sig keep
-less than 300 ps of setup slack, so `make synth` fails. These paths run
-from the fill engine's and the snoop's flops through the drain queue's
-choice to the drain reads of `adl_data` and its enable counters in
-`adl_regs`. The load's pseudo-LRU touch leaves `adl_pipe` from flops, so
-the data grant ends in `adl_pipe`. Hold slack is at least +35.3 ps in both
-builds. `adl_tag` is 39,234 cells in adl-base.
+budgets). Unit by unit adl-base meets 400 MHz with +455.7 ps and adl-sig
+with +432.1 ps, every crossing keeps at least that, and `make synth`
+passes. The worst path of each build starts at the drain's D1 flops and
+runs through the tag compare, to the fill engine's tag-write flop through
+the MSHRs in adl-base and through the fill engine's clean-copy block and
+the write-back buffer to the MSHRs in adl-sig. Hold slack is at least +35.3 ps in both
+builds. `adl_tag` is 36,465 cells in adl-base.
 
 Both builds are above the 40,000 cells at which layout runs whole, so `make
 pnr` hardens seven units as blocks (`adl_tag`, `adl_pipe`, `adl_data` and
 `adl_miss_wb` once for both builds, `adl_miss_fill` and `adl_snoop` per
-build, `adl_sig` for adl-sig) and lays out `adl_l1` with them as macros.
-Each block gets port delays from the paths of the unit-by-unit synthesis
-(Microarchitecture, section Layout). No top has finished layout (see the
-known issues for the blocks).
+build, `adl_sig` for adl-sig) and lays out `adl_l1` of each build with them
+as macros. Each block gets port delays from the paths of the unit-by-unit
+synthesis and its own floorplan (Microarchitecture, section Layout). The
+blocks run `PNR_JOBS` at a time, by default as many as the cores (`nproc`
+divided by `NUM_CORES`) and the memory (12 GB a job) allow, and a block that
+fails does not stop the others. A single
+layout runs as `make build/pnr/reports/<block>-<variant>.rpt`. No top has
+been laid out (see the known issues for the blocks).
 
 `make formal` proves the snoop response bound, the MSHR fill accounting, tag
 uniqueness, the set-indexed state reads and the hit compares, the drain-busy
@@ -264,38 +267,54 @@ values.
   1.09 tag-macro enables. Tag-first access reads a tag macro before the one
   data way of a lookup, so a hit that reads its way costs two enables, and
   only the row buffer saves the data enable.
-- `make synth` fails on the crossing budgets: before placement 3 crossings
-  in adl-base and 4 in adl-sig keep less than the 300 ps of setup slack that
-  layout as blocks needs (figures above), after two attempts at the
-  budgets. The
-  microarchitecture chapter, section Crossings, lists the paths that still
-  cross two unit boundaries in one cycle (the drain write report, the load
-  touch, the copy 0 and copy 1 grants after the snoop lookup, the fill tag
-  write grant, COMP_ACK readiness, the snoop's write-back hold and the
-  clean-copy request).
-- Layout (`make pnr`) has not finished for a whole build, after two
-  attempts, so the clock after layout is not met. In the second attempt the
-  block step of `make pnr` ran alone for the adl-base blocks on the RTL
-  before the drain queue and the registered crossings, with port budgets
-  from its failing unit-by-unit paths and the flow's repair during global
-  routing. `adl_miss_fill` (12,402 cells) routed with no DRC violation at
-  -722.4 ps setup at the slow corner, `adl_miss_wb` (15,925 cells) at
-  -183.6 ps and `adl_snoop` (17,608 cells) at -190.1 ps, hold met in all
-  three. `adl_pipe` (19,831 cells) routed with no DRC violation at -518.1 ps
-  and met hold. `adl_data` stopped in power-grid insertion (PDN-0179, a channel
-  between its eight macros could not be repaired). The first attempt laid
-  out `adl_sig` (-168.3 ps at the slow corner, since registered) and took
-  `adl_tag` through global routing. No top was laid out. On the RTL with
-  the registered load touch, the block step ran again for `adl_pipe`,
-  which routed in 92 minutes with setup violated (worst -528.6 ps in its
-  timing report), and for `adl_tag` twice. The first run was stopped in
-  global routing after 6 hours. The second left out the flow's repair
-  during global routing (`SKIP_INCREMENTAL_REPAIR=1`) and took 30%
-  utilization, once with placement density 0.50 and once with 0.35. Both
-  reached global routing within 30 minutes and stalled there, with about
-  8,100 tracks of overflow on M2 to M5, mostly horizontal, from the 15th
-  iteration on, and both were stopped. The other blocks were not laid out
-  again.
+- `make pnr` fails: no block but `adl_sig` meets timing after layout, and
+  no top has been laid out. `adl_sig` (adl-sig) routed with no DRC
+  violation and met setup and hold at both corners (+383.9 and +50.6 ps at
+  the slow corner, +767.0 and +38.0 ps at the fast one). The routing
+  congestion of `adl_tag` and the power-grid failure of `adl_data` are
+  mended by their floorplans (Microarchitecture, section Layout). The other
+  blocks miss setup on paths that run from an input port to an output port
+  in one cycle, and on flop-to-output paths:
+  - Each port budget puts the block edge at half the slack of the worst
+    path through the net, so a block that a path crosses from input to
+    output keeps only the logic delay that synthesis gave it, a port takes
+    the budget of its latest bit, and a block shared by both builds takes
+    each port's tighter budget on its own, which leaves the pair
+    `snp_wb_hold_i` to `gone_o` of `adl_miss_wb` 12 ps less than no time.
+    These are the two-boundary paths of the Crossings section, among them
+    the set-indexed reads and hit compares of `adl_tag`, the D1 miss and
+    clean-copy requests and `ld_miss.tx` of `adl_pipe`, and
+    `conflict_pending` of `adl_snoop`.
+  - The clock trees of the blocks have 115 to 294 ps of insertion delay,
+    and the budgets assume 80 ps, so every flop-to-output path pays the
+    difference.
+  - Detailed routing of `adl_tag`, `adl_data` and `adl_pipe` needed 7.5 to
+    over 15 GB, and none of their runs ended.
+
+  Best figures of the last runs of the block step of `make pnr`, at the slow
+  corner, each block alone on one to three cores. Earlier budgets are those
+  of the RTL before the drain queue's pick change and the restructured port
+  paths, and differ from the present ones port by port.
+
+  | Block | RTL and budgets | Reached | Setup WNS | Hold WNS |
+  | --- | --- | --- | --- | --- |
+  | `adl_sig`, adl-sig | present RTL, laid out with the earlier budgets and timed again with the present ones | routed, no DRC violation | +383.9 ps | +50.6 ps |
+  | `adl_tag`, shared | present RTL, earlier budgets | global routing with no overflow; detailed routing stopped at 30% of its first pass with 8,177 open violations at 15 GB | -383.9 ps | +20.1 ps |
+  | `adl_pipe`, shared | RTL before the drain queue's pick change, earlier budgets | global routing; detailed routing ended by lack of memory at 7.5 GB | -643.2 ps (fast corner -490.5 ps) | -2.4 ps (estimate) |
+  | `adl_data`, shared | RTL before its decoded macro selection, ports buffered, earlier budgets | global routing with no overflow; detailed routing ended by lack of memory at 9.3 GB | -98.1 ps (fast corner +163.7 ps) | +33.0 ps |
+  | `adl_miss_fill`, adl-base | present RTL and budgets | routed, no DRC violation | -30.4 ps on `dr_block_o` and `copy_block_o` (fast corner +46.5 ps) | +33.6 ps |
+  | `adl_miss_fill`, adl-sig | present RTL, earlier budgets | clock tree | -25.3 ps | not measured |
+  | `adl_miss_wb`, shared | present RTL, earlier budgets | clock tree | -175 ps | not measured |
+  | `adl_snoop`, adl-base | RTL before the snoop lookup moved to the top, earlier budgets | global routing | -67.3 ps (fast corner -38.1 ps) | +20.1 ps |
+  | `adl_snoop`, adl-sig | as adl-base | clock tree | -151.2 ps (fast corner -32.7 ps) | +1.3 ps |
+
+  A later run of `adl_data` on the present RTL and budgets was stopped in
+  global routing. Figures before detailed routing are from the flow's
+  estimated wires. The
+  worst `adl_snoop` paths were `conflict_pending_o` and the snoop lookup's
+  set, which now goes to `adl_tag` from the top without passing the block.
+  Besides the port budgets, mending the rest needs the two-boundary paths
+  registered or computed where they end, which changes unit interfaces.
 - Neither single-writer proof holds eight steps beyond its deepest cover,
   and neither is unbounded. On the whole block it is bounded to depth 12
   with covers at steps 9 to 18. On `adl_tag`, `adl_miss` and `adl_snoop`
